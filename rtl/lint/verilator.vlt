@@ -1,0 +1,13 @@
+`verilator_config
+
+// The assertion macros read rst_ni in disable iff while the flops use it as
+// an asynchronous reset. The assertion read builds no logic.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
+
+// Every build compiles its own file of package tcms_cfg_pkg, so these file
+// names carry the build name as well.
+lint_off -rule DECLFILENAME -file "*rtl/tcms_cfg_pkg_*.sv"
+
+// The packages hold constants for every unit and build, and no one build
+// uses all of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/tcms_*pkg*.sv"
