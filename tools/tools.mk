@@ -1,0 +1,41 @@
+# Tool commands of the flow
+
+# Version queries
+TOOL_VERSIONS = poppy gatesyn laypnr eqcheck verilator slang sby klayout
+
+# Lint
+VERILATOR ?= verilator
+SLANG ?= slang
+LINT_VERILATOR = $(VERILATOR) --quiet --lint-only -Wall rtl/lint/verilator.vlt -f $(1) -f rtl/sim_models.f --top-module $(2)
+LINT_SLANG = $(SLANG) --quiet -Werror -f $(1) -f rtl/sim_models.f --top $(2)
+
+# Simulator. The test runner fills the fields in braces for each test.
+SIM ?= poppy
+ZLIB_LIB := $(basename $(shell $(CC) -print-file-name=libz.so))
+SIM_TEST = $(SIM) sim --timescale 1ns/1ps -f {design} -f {models} -f {tb} --top {top} --seed {seed} {params} {init} {c} {plusargs}
+SIM_TEST_PARAM = -G{name}={value}
+SIM_TEST_INIT = --two-state=random:{seed} --two-state-module {module}
+SIM_TEST_C = {file} -sv_lib $(ZLIB_LIB)
+
+# Verilator runs of the same testbenches
+VSIM_TEST_BUILD = $(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique -j 4 -f {design} -f {models} -f {tb} --top-module {top} {params} {c} --Mdir {dir}/obj -o sim
+VSIM_TEST_PARAM = -G{name}={value}
+VSIM_TEST_INIT =
+VSIM_TEST_C = {file} -LDFLAGS -lz
+VSIM_TEST_RUN = {dir}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
+
+# Synthesis
+SYNTH ?= gatesyn
+SYNTH_SCRIPT := tools/synth.tcl
+SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2)
+
+# Synthesis lint: refuses latches, loops, and undriven or multiply driven nets
+MACRO_MODELS := rtl/model/fakeregfile_128x64.sv
+MACRO_MODULES := fakeregfile_128x64
+SYNTH_LINT = $(SYNTH) lint --top $(2) --rules chip --no-latches \
+  $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_MODULES)) \
+  $(if $(CLOCK_GATE_MODULE),--gate $(CLOCK_GATE_MODULE)) -f $(1)
+
+# Router and equivalence checker
+PNR ?= laypnr
+EQUIV ?= eqcheck
