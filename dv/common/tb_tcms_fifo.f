@@ -1,0 +1,2 @@
+// FIFO testbench
+dv/common/tb_tcms_fifo.sv

@@ -1,0 +1,2 @@
+// RAM wrapper testbench
+dv/common/tb_tcms_ram_1r1w.sv

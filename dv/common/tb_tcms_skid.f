@@ -1,0 +1,2 @@
+// Skid buffer testbench
+dv/common/tb_tcms_skid.sv
