@@ -272,7 +272,7 @@ A swap is requested by any of these sources:
 
 Requests from several sources in one cycle make one swap. The timer counts clock cycles. It restarts from 0 when a swap marker is taken and when it raises a request, and it raises a request when it has counted ``PERIOD`` cycles. ``PERIOD`` holds a value from 40,000 to 20,000,000 cycles (100 us to 50 ms at 400 MHz). A write outside that range stores the nearest limit.
 
-A swap is in progress from the cycle its marker is taken until its drain has received its last write response and its marker has passed the reporter. A request that arrives while a swap is in progress, or during the memory clear after reset, is held. It sets ``STATUS.HELD`` and ``INT_STATUS.SWAP_HELD`` and increments ``HELD_SWAPS``. Further requests while a swap is held merge into it and increment ``HELD_SWAPS`` too. The held swap starts in the cycle after the swap in progress ends.
+A swap is in progress from the cycle its marker is taken until its drain has received its last write response and its marker has passed the reporter. A request that arrives after a swap has been requested but before its marker is taken merges into that swap and is not counted. A request that arrives while a swap is in progress, or during the memory clear after reset, is held. It sets ``STATUS.HELD`` and ``INT_STATUS.SWAP_HELD`` and increments ``HELD_SWAPS``. Further requests while a swap is held merge into it and increment ``HELD_SWAPS`` too. The held swap starts in the cycle after the swap in progress ends.
 
 The marker
 ----------
@@ -324,7 +324,7 @@ Reports leave in acceptance order of the updates that made them. They are never 
 Registers
 =========
 
-The APB4 slave is 32 bits wide with 12 address bits. It completes every transfer with no wait state (``pready_o`` is high outside reset). An access to an address that is not in the table completes with ``pslverr_o`` high, reads 0 and changes nothing. A write to a read-only register and a read of ``CMD`` complete without error and change nothing. Address bits ``[1:0]`` are ignored.
+The APB4 slave is 32 bits wide with 12 address bits. It completes every transfer with no wait state. ``pready_o`` is high from the second cycle after reset, so a transfer whose setup phase falls in the first cycle completes normally. An access to an address that is not in the table completes with ``pslverr_o`` high, reads 0 and changes nothing. A write to a read-only register and a read of ``CMD`` complete without error and change nothing. Address bits ``[1:0]`` are ignored.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,2 @@
+// Drain testbench
+dv/unit/tb_tcms_drain.sv
