@@ -1,0 +1,2 @@
+// Hash testbench
+dv/unit/tb_tcms_hash.sv
