@@ -1,0 +1,2 @@
+// Reporter testbench
+dv/unit/tb_tcms_reporter.sv
