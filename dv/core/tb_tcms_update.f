@@ -1,0 +1,1 @@
+dv/core/tb_tcms_update.sv
