@@ -1,0 +1,138 @@
+# Titania-CMS
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+BUILDS := large small formal
+
+# Lint and elaborate the top, or each wrapper alone until the top exists
+LINT_TOP ?= tcms_top
+WRAPPER_TOPS := tcms_pipe_reg tcms_sync tcms_skid tcms_fifo tcms_ram_1r1w
+CHECK_TOPS := $(if $(wildcard rtl/$(LINT_TOP).sv),$(LINT_TOP),$(WRAPPER_TOPS))
+CLOCK_GATE_MODULE := $(if $(wildcard rtl/tcms_clock_gate.sv),tcms_clock_gate)
+
+TEST_LIST ?= dv/tests.list
+MUTANT_RUNNER := dv/mutants/run_mutants.py
+
+include tools/tools.mk
+
+.PHONY: help lint test elab model synth mutants ci versions clean
+
+help:
+	@echo "Targets:"
+	@echo "  lint      lint every build (LINT_TOP=$(LINT_TOP))"
+	@echo "  test      run dv/tests.list in the simulator (ONLY=regex selects tests)"
+	@echo "  elab      synthesis lint of every build"
+	@echo "  model     run the protocol models"
+	@echo "  synth     synthesize the full-size design"
+	@echo "  mutants   run the mutant table"
+	@echo "  ci        lint, test, elab and mutants, with one closing count"
+	@echo "  versions  print the version of every tool"
+	@echo "  clean     remove $(BUILD)/"
+
+lint:
+	@echo "Linting $(CHECK_TOPS) in builds $(BUILDS)"
+	@status=0; \
+	for build in $(BUILDS); do \
+	  for top in $(CHECK_TOPS); do \
+	    if $(call LINT_VERILATOR,rtl/tcms_$$build.f,$$top); then \
+	      echo "lint verilator $$build $$top: ok"; \
+	    else \
+	      echo "lint verilator $$build $$top: FAILED"; status=1; \
+	    fi; \
+	    if $(call LINT_SLANG,rtl/tcms_$$build.f,$$top); then \
+	      echo "lint slang $$build $$top: ok"; \
+	    else \
+	      echo "lint slang $$build $$top: FAILED"; status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
+
+test: export TCMS_SIM_TEST = $(SIM_TEST)
+test: export TCMS_SIM_TEST_PARAM = $(SIM_TEST_PARAM)
+test: export TCMS_SIM_TEST_INIT = $(SIM_TEST_INIT)
+test: export TCMS_SIM_TEST_C = $(SIM_TEST_C)
+test: export TCMS_VSIM_TEST_BUILD = $(VSIM_TEST_BUILD)
+test: export TCMS_VSIM_TEST_PARAM = $(VSIM_TEST_PARAM)
+test: export TCMS_VSIM_TEST_INIT = $(VSIM_TEST_INIT)
+test: export TCMS_VSIM_TEST_C = $(VSIM_TEST_C)
+test: export TCMS_VSIM_TEST_RUN = $(VSIM_TEST_RUN)
+test:
+	@mkdir -p $(BUILD)/tests
+	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build-dir $(BUILD)/tests --jobs $(JOBS) \
+	  $(if $(ONLY),--only '$(ONLY)') $(if $(TEST_COUNTS),--counts $(TEST_COUNTS))
+
+elab:
+	@echo "Synthesis lint of $(CHECK_TOPS) in builds $(BUILDS)"
+	@mkdir -p $(BUILD)/elab
+	@status=0; \
+	for build in $(BUILDS); do \
+	  for top in $(CHECK_TOPS); do \
+	    log=$(BUILD)/elab/$$build-$$top.log; \
+	    if $(call SYNTH_LINT,rtl/tcms_$$build.f,$$top) > $$log 2>&1; then \
+	      echo "elab $$build $$top: ok"; \
+	    else \
+	      echo "elab $$build $$top: FAILED, see $$log"; cat $$log; status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
+
+model:
+	@if [ ! -f model/Makefile ]; then \
+	  echo "model: there is no model/Makefile, so no protocol model ran" >&2; exit 1; \
+	fi
+	$(MAKE) -C model
+
+synth:
+	@if [ ! -f $(SYNTH_SCRIPT) ]; then \
+	  echo "synth: the synthesis script $(SYNTH_SCRIPT) does not exist yet, so nothing was synthesized" >&2; \
+	  exit 1; \
+	fi
+	@mkdir -p $(BUILD)/synth
+	$(call SYNTH_RUN,rtl/tcms_large.f,$(BUILD)/synth)
+
+mutants:
+	@if [ ! -f $(MUTANT_RUNNER) ]; then \
+	  echo "mutants: $(MUTANT_RUNNER) does not exist yet, so no mutant ran" >&2; exit 1; \
+	fi
+	$(PYTHON) $(MUTANT_RUNNER)
+
+# Count every test and every other check, and close with one summary line
+ci:
+	@start=$$(date +%s); passed=0; failed=0; \
+	check() { \
+	  echo "=== $$1"; \
+	  if $(MAKE) --no-print-directory $$1; then \
+	    echo "CHECK PASS $$1"; passed=$$((passed + 1)); \
+	  else \
+	    echo "CHECK FAIL $$1"; failed=$$((failed + 1)); \
+	  fi; \
+	}; \
+	check lint; \
+	echo "=== test"; \
+	rm -f $(BUILD)/test_counts; mkdir -p $(BUILD); \
+	if $(MAKE) --no-print-directory test TEST_COUNTS=$(BUILD)/test_counts; then test_status=0; else test_status=1; fi; \
+	if [ -f $(BUILD)/test_counts ]; then read tests_passed tests_failed < $(BUILD)/test_counts; \
+	else tests_passed=0; tests_failed=0; fi; \
+	if [ $$test_status -ne 0 ] && [ $$tests_failed -eq 0 ]; then \
+	  echo "CHECK FAIL test runner"; tests_failed=1; \
+	fi; \
+	passed=$$((passed + tests_passed)); failed=$$((failed + tests_failed)); \
+	check elab; \
+	if [ -f $(MUTANT_RUNNER) ]; then check mutants; \
+	else echo "CHECK SKIP mutants: there is no mutant table yet"; fi; \
+	echo "CI wall time: $$(( $$(date +%s) - start )) s"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+versions:
+	@for tool in $(TOOL_VERSIONS); do $$tool --version 2>&1 | head -n 1; done
+
+clean:
+	rm -rf $(BUILD)
