@@ -95,7 +95,7 @@ synth:
 	  exit 1; \
 	fi
 	@mkdir -p $(BUILD)/synth
-	$(call SYNTH_RUN,rtl/tcms_large.f,$(BUILD)/synth)
+	$(call SYNTH_RUN,large,$(abspath $(BUILD))/synth) 2>&1 | tee $(BUILD)/synth/synth_large.log
 
 mutants:
 	@if [ ! -f $(MUTANT_RUNNER) ]; then \
