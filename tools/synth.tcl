@@ -34,7 +34,7 @@ read_rtl -top $top -include rtl -define SYNTHESIS=1 -ignore_assertions {*}$sourc
 link_design $top
 read_sdc syn/constraints.sdc
 
-synthesize -effort medium
+synthesize -effort medium -goal speed
 
 file mkdir $outdir
 report_memories
