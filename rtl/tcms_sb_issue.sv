@@ -43,6 +43,7 @@ module tcms_sb_issue
   logic          [   NumSlots-1:0]                fold;
   logic          [   NumSlots-1:0]                from_pair;
   logic          [   NumSlots-1:0]                wait_dependence;
+  logic          [   NumSlots-1:0]                wait_write;
   target_mask_t  [   NumSlots-1:0]                target;
   logic          [   NumSlots-1:0][          1:0] fold_dist;
   logic          [   NumSlots-1:0][SlotWidth-1:0] fold_slot;
@@ -119,6 +120,8 @@ module tcms_sb_issue
         target[c] = target_mask_t'(1) << (NumSlots + int'(match_i[c].far_slot));
       end
       wait_dependence[c] = found && !fold[c];
+      // Wait a cycle, then read after the write of the pair word
+      wait_write[c]      = match_i[c].write_clash && !fold[c];
     end
 
     // A fold into the slot ahead joins that slot's own group
@@ -132,7 +135,7 @@ module tcms_sb_issue
   // Decide issue in order
   always_comb begin
     marker_go = match_valid_i[0] && head_i[0].marker && !flush_busy_i && !clearing_i;
-    go[0] = match_valid_i[0] && !head_i[0].marker && !wait_dependence[0]
+    go[0] = match_valid_i[0] && !head_i[0].marker && !wait_dependence[0] && !wait_write[0]
             && credit_i != '0 && !clearing_i;
     for (int c = 1; c < NumSlots; c++) begin
       logic conflict;
@@ -140,7 +143,7 @@ module tcms_sb_issue
       ahead = c == 1 ? go[0] : 1'b0;
       conflict = match_i[c].pair_bank && !fold[c] && !fold[c-1];
       go[c]    = ahead && match_valid_i[c] && !head_i[c].marker && !wait_dependence[c]
-                 && !conflict && credit_i > credit_t'(c);
+                 && !wait_write[c] && !conflict && credit_i > credit_t'(c);
     end
   end
 

@@ -27,10 +27,17 @@ module tcms_sb_match
     output logic          [      NumSlots-1:0]               match_valid_o
 );
 
+  // The record that will have issued four cycles before the candidate
+  localparam int unsigned ClashRecord = FarDepth - 1;
+
   match_t [LookaheadDepth-1:0] candidate;
   match_t [      NumSlots-1:0] match_d;
   logic   [      NumSlots-1:0] match_valid_d;
   logic   [      NumSlots-1:0] match_valid_q;
+
+  function automatic pair_t pair_of(word_t word);
+    return pair_t'({1'b0, word} >> 1);
+  endfunction
 
   function automatic fwd_stage_e far_stage(int unsigned distance);
     case (distance)
@@ -54,6 +61,7 @@ module tcms_sb_match
     fwd_sel_t      [  NumRows-1:0]                            far_fwd;
     logic          [  NumRows-1:0]                            lru_busy;
     logic          [  NumRows-1:0]                            next_busy;
+    logic          [  NumRows-1:0]                            clash_row;
 
     // Against the slots issuing in this cycle
     logic          [ NumSlots-1:0]                            near_touch;
@@ -117,6 +125,32 @@ module tcms_sb_match
               far_fwd[r].victim = far_victim[d][s][r];
             end
           end
+        end
+      end
+    end
+
+    // Find macro writes at C that meet this candidate's R1 read of the same
+    // pair word. The tile cannot read and write one word on an edge, and a
+    // distance of four is the only one where the two coincide.
+    always_comb begin
+      for (int r = 0; r < NumRows; r++) begin
+        pair_t read_pair;
+        read_pair    = pair_of(tuple[r][IndexWidth-1:BankWidth]);
+        clash_row[r] = 1'b0;
+        for (int s = 0; s < NumSlots; s++) begin
+          logic  active;
+          logic  bypass;
+          pair_t bypass_pair;
+          pair_t victim_pair;
+          active = record_flags_i[ClashRecord][s].writer
+                   && record_i[ClashRecord][s].copy == active_copy_i && !is_marker
+                   && record_i[ClashRecord][s].tuple[r][BankWidth-1:0] == tuple[r][BankWidth-1:0];
+          bypass = !record_i[ClashRecord][s].target[r];
+          bypass_pair = pair_of(record_i[ClashRecord][s].tuple[r][IndexWidth-1:BankWidth]);
+          victim_pair = pair_of(record_i[ClashRecord][s].victim_word[r]);
+          clash_row[r] |= active && ((bypass && bypass_pair == read_pair)
+                                     || (record_i[ClashRecord][s].victim_wb[r]
+                                         && victim_pair == read_pair));
         end
       end
     end
@@ -204,6 +238,9 @@ module tcms_sb_match
         row.use_next = |(writer_i & near_use_next[r]);
         row.fwd = marker_i ? '0 : far_fwd[r];
         candidate[j].row[r] = row;
+        // Hits and forwarded rows skip the macro read
+        candidate[j].write_clash |= clash_row[r] && !marker_i && !row.hit
+                                    && row.fwd.stage == FwdNone;
       end
       candidate[j].near_share = writer_i & near_touch;
       candidate[j].near_full  = writer_i & near_full;

@@ -87,6 +87,7 @@ package tcms_sb_pkg;
     logic                     pair_share;
     logic                     pair_full;
     logic                     pair_bank;
+    logic                     write_clash;
   } match_t;
 
 endpackage

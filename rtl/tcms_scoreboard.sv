@@ -31,6 +31,7 @@ module tcms_scoreboard
 
   localparam int unsigned QueueCountWidth = $clog2(IssueQueueDepth) + 1;
   localparam int unsigned SourceDepth = WindowDepth + NumSlots;
+  localparam int unsigned WriteDistance = 4;
 
   typedef logic [QueueCountWidth-1:0] queue_count_t;
 
@@ -309,6 +310,8 @@ module tcms_scoreboard
     end
   end
 
+  `TCMS_ASSERT_INIT(WriteRecordKept_A, RecordDepth >= WriteDistance)
+
   // Credits
   `TCMS_ASSERT(CreditBound_A, credit_q <= credit_t'(ReportFifoDepth))
   `TCMS_ASSERT(CreditNotNegative_A, 32'(credit_q) + 32'(credit_return_i) >= 32'(issued))
@@ -338,6 +341,8 @@ module tcms_scoreboard
       way_t  way;
       logic  way_in_flight;
       logic  shared_near;
+      logic  macro_read;
+      logic  pair_written;
 
       assign bank = slot_rows[s].tuple[r][BankWidth-1:0];
       assign way  = slot_rows[s].way[r];
@@ -366,8 +371,28 @@ module tcms_scoreboard
         end
       end
 
+      // Recompute the commit writes that land on the edge of the R1 read
+      always_comb begin
+        macro_read   = writer[s] && !slot_rows[s].hit[r] && match[s].row[r].fwd.stage == FwdNone;
+        pair_written = 1'b0;
+        for (int o = 0; o < NumSlots; o++) begin
+          logic  victim;
+          word_t written;
+          victim = record[WriteDistance-1][o].victim_wb[r];
+          written = victim ? record[WriteDistance-1][o].victim_word[r]
+                           : record[WriteDistance-1][o].tuple[r][IndexWidth-1:BankWidth];
+          pair_written |= record_flags[WriteDistance-1][o].writer
+                          && record[WriteDistance-1][o].copy == active_copy
+                          && (victim || !record[WriteDistance-1][o].target[r])
+                          && record[WriteDistance-1][o].tuple[r][BankWidth-1:0] == bank
+                          && {1'b0, written} >> 1
+                             == {1'b0, slot_rows[s].tuple[r][IndexWidth-1:BankWidth]} >> 1;
+        end
+      end
+
       `TCMS_ASSERT(NoVictimFromBusyWay_A, writer[s] && slot_rows[s].alloc[r] |-> !way_in_flight)
       `TCMS_ASSERT(NoDependenceBelowTwo_A, writer[s] |-> !shared_near)
+      `TCMS_ASSERT(NoReadOnPairWrite_A, macro_read |-> !pair_written)
     end
   end
 

@@ -11,6 +11,7 @@ module tb_tcms_ram_1r1w #(
   localparam int unsigned HalfWidth = 32;
   localparam int unsigned HotWords = 4;
   localparam int unsigned ProgressCycles = 20000;
+  localparam longint unsigned WatchdogCycles = 64'd50000000;
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [Halves-1:0][HalfWidth-1:0] word_t;
@@ -44,24 +45,28 @@ module tb_tcms_ram_1r1w #(
   );
 
   // Reference: one entry per known half, keyed by pair word and half
-  logic        [HalfWidth-1:0] ref_mem        [int unsigned];
+  logic            [HalfWidth-1:0] ref_mem          [int unsigned];
 
   // Expected read data, held until the next read
-  logic                        expect_valid;
-  logic        [HalfWidth-1:0] expect_data    [  Halves];
-  logic        [   Halves-1:0] expect_known;
-  logic        [   Halves-1:0] expect_collide;
+  logic                            expect_valid;
+  logic            [HalfWidth-1:0] expect_data      [  Halves];
+  logic            [   Halves-1:0] expect_known;
 
-  int unsigned                 cycles;
-  int unsigned                 reads;
-  int unsigned                 checked_halves;
-  int unsigned                 collisions;
-  int unsigned                 clears;
-  int unsigned                 errors;
-  int unsigned                 num_cycles;
-  bit                          two_state;
-  logic                        unknown_probe;
-  addr_t                       hot_addr       [HotWords];
+  // Write of the previous cycle, for reads right behind it
+  logic                            last_we;
+  addr_t                           last_waddr;
+
+  longint unsigned                 cycles;
+  int unsigned                     reads;
+  int unsigned                     checked_halves;
+  int unsigned                     read_after_write;
+  int unsigned                     same_tile_word;
+  int unsigned                     same_tile;
+  int unsigned                     dropped;
+  int unsigned                     clears;
+  int unsigned                     errors;
+  int unsigned                     num_cycles;
+  addr_t                           hot_addr         [HotWords];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -79,24 +84,54 @@ module tb_tcms_ram_1r1w #(
     return addr_t'($urandom_range(Depth - 1));
   endfunction
 
+  // Pick a write address that shares a tile word or a tile with the read
+  function automatic addr_t neighbour_of(addr_t addr);
+    int unsigned pick;
+    int unsigned other;
+    pick  = $urandom_range(1);
+    other = int'(addr);
+    if (pick == 0 && Depth > TileWords) begin
+      other = (int'(addr) + TileWords * (1 + $urandom_range(Depth / TileWords - 1))) % Depth;
+    end else if (Depth > 1) begin
+      other = int'(addr) ^ 1;
+      if (other >= Depth) begin
+        other = int'(addr) - 1;
+      end
+    end
+    return addr_t'(other);
+  endfunction
+
+  // Record the read of this cycle against the reference before its write
+  task automatic expect_read();
+    reads++;
+    expect_valid = 1'b1;
+    for (int h = 0; h < Halves; h++) begin
+      expect_known[h] = ref_mem.exists(key_of(raddr, h));
+      expect_data[h]  = expect_known[h] ? ref_mem[key_of(raddr, h)] : 'x;
+    end
+  endtask
+
   // Check the held read data against the reference
   task automatic check_read();
     if (!expect_valid) begin
       return;
     end
     for (int h = 0; h < Halves; h++) begin
-      if (expect_collide[h]) begin
-        if (!two_state && rdata[h] !== 'x) begin
-          $error("cycle %0d: half %0d read in its write cycle gave %h, expected all X", cycles, h,
-                 rdata[h]);
-          errors++;
-        end
-      end else if (expect_known[h]) begin
+      if (expect_known[h]) begin
         checked_halves++;
         if (rdata[h] !== expect_data[h]) begin
-          $error("cycle %0d: half %0d read %h, expected %h", cycles, h, rdata[h], expect_data[h]);
+          $error("cycle %0d: half %0d of pair word %0d read %h, expected %h", cycles, h, raddr,
+                 rdata[h], expect_data[h]);
           errors++;
         end
+      end
+    end
+  endtask
+
+  task automatic clear_reference(int unsigned tile_word);
+    for (int unsigned w = tile_word; w < Depth; w += TileWords) begin
+      for (int h = 0; h < Halves; h++) begin
+        ref_mem[key_of(addr_t'(w), h)] = '0;
       end
     end
   endtask
@@ -108,7 +143,7 @@ module tb_tcms_ram_1r1w #(
     clr   = 1'b0;
     raddr = random_addr();
     waddr = random_addr();
-    wmask = Halves'($urandom_range(3));
+    wmask = Halves'($urandom_range(1, 3));
     for (int h = 0; h < Halves; h++) begin
       wdata[h] = $urandom;
     end
@@ -122,22 +157,37 @@ module tb_tcms_ram_1r1w #(
     end else begin
       re = $urandom_range(99) < read_pct;
       we = $urandom_range(99) < write_pct;
-      if (we && re && $urandom_range(3) == 0) begin
-        waddr = raddr;
+      if (re && last_we && $urandom_range(3) == 0) begin
+        raddr = last_waddr;
+      end
+      if (we && re && $urandom_range(2) == 0) begin
+        waddr = neighbour_of(raddr);
+      end
+      // Never read and write one pair word in a cycle
+      if (we && re && waddr == raddr) begin
+        dropped++;
+        if ($urandom_range(1) == 0) begin
+          we = 1'b0;
+        end else begin
+          re = 1'b0;
+        end
       end
     end
 
-    // Compute the read result before this cycle's write
     if (re) begin
-      reads++;
-      expect_valid = 1'b1;
-      for (int h = 0; h < Halves; h++) begin
-        expect_collide[h] = we && wmask[h] && waddr == raddr;
-        expect_known[h]   = ref_mem.exists(key_of(raddr, h));
-        expect_data[h]    = expect_known[h] ? ref_mem[key_of(raddr, h)] : 'x;
-        if (expect_collide[h]) begin
-          collisions++;
-        end
+      expect_read();
+      if (last_we && raddr == last_waddr) begin
+        read_after_write++;
+      end
+      if (we && waddr == raddr) begin
+        $error("cycle %0d: read and write of pair word %0d in one cycle", cycles, raddr);
+        errors++;
+      end
+      if (we && waddr[TileAddrWidth-1:0] == raddr[TileAddrWidth-1:0]) begin
+        same_tile_word++;
+      end
+      if (we && (waddr >> TileAddrWidth) == (raddr >> TileAddrWidth)) begin
+        same_tile++;
       end
     end
 
@@ -151,18 +201,17 @@ module tb_tcms_ram_1r1w #(
     end
     if (clr) begin
       clears++;
-      for (int unsigned w = clr_addr; w < Depth; w += TileWords) begin
-        for (int h = 0; h < Halves; h++) begin
-          ref_mem[key_of(addr_t'(w), h)] = '0;
-        end
-      end
+      clear_reference(clr_addr);
     end
+    last_we    = we;
+    last_waddr = waddr;
   endtask
 
   task automatic idle();
-    re  = 1'b0;
-    we  = 1'b0;
-    clr = 1'b0;
+    re      = 1'b0;
+    we      = 1'b0;
+    clr     = 1'b0;
+    last_we = 1'b0;
   endtask
 
   // Run one phase of a given mix
@@ -196,31 +245,23 @@ module tb_tcms_ram_1r1w #(
       clr      = 1'b1;
       clr_addr = TileAddrWidth'(w);
       clears++;
-      for (int unsigned p = w; p < Depth; p += TileWords) begin
-        for (int h = 0; h < Halves; h++) begin
-          ref_mem[key_of(addr_t'(p), h)] = '0;
-        end
-      end
+      clear_reference(w);
       cycles++;
     end
   endtask
 
-  // Clear a word whose write is still held inside the wrapper
-  task automatic clear_behind_write(int unsigned count);
+  // Write a word, clear its tile word in the next cycle and read it back
+  task automatic clear_after_write(int unsigned count);
     addr_t addr;
-    $display("[%0t] clear behind a held write: %0d times", $time, count);
+    $display("[%0t] clear right after a write: %0d times", $time, count);
     for (int unsigned n = 0; n < count; n++) begin
       addr = addr_t'($urandom_range(Depth - 1));
       @(negedge clk);
       check_read();
       drive(0, 0, 0);
-      re    = 1'b1;
       we    = 1'b1;
-      raddr = addr;
       waddr = addr;
       wmask = '1;
-      expect_valid = 1'b1;
-      expect_collide = '1;
       for (int h = 0; h < Halves; h++) begin
         ref_mem[key_of(addr, h)] = wdata[h];
       end
@@ -230,68 +271,76 @@ module tb_tcms_ram_1r1w #(
       clr      = 1'b1;
       clr_addr = TileAddrWidth'(addr);
       clears++;
-      for (int unsigned p = clr_addr; p < Depth; p += TileWords) begin
-        for (int h = 0; h < Halves; h++) begin
-          ref_mem[key_of(addr_t'(p), h)] = '0;
-        end
-      end
+      clear_reference(clr_addr);
       @(negedge clk);
       check_read();
       idle();
-      repeat (2) @(negedge clk);
-      check_read();
       re    = 1'b1;
       raddr = addr;
-      reads++;
-      expect_collide = '0;
-      expect_known   = '1;
-      for (int h = 0; h < Halves; h++) begin
-        expect_data[h] = '0;
-      end
-      cycles += 5;
+      expect_read();
+      cycles += 3;
     end
   endtask
 
-  // Reset under traffic: buffered writes are lost, so forget everything
+  // Reset under traffic, then restart from a cleared RAM
   task automatic apply_reset();
     $display("[%0t] reset", $time);
     @(negedge clk);
+    check_read();
     idle();
-    rst_n = 1'b0;
-    ref_mem.delete();
+    rst_n        = 1'b0;
     expect_valid = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+  endtask
+
+  // Read every pair word back
+  task automatic read_back();
+    $display("[%0t] read back", $time);
+    for (int unsigned w = 0; w < Depth; w++) begin
+      @(negedge clk);
+      check_read();
+      idle();
+      re    = 1'b1;
+      raddr = addr_t'(w);
+      expect_read();
+      cycles++;
+    end
+    @(negedge clk);
+    check_read();
+    idle();
+    repeat (4) @(negedge clk);
+    check_read();
   endtask
 
   initial begin
     if (!$value$plusargs("cycles=%d", num_cycles)) begin
       num_cycles = 200000;
     end
-    // Expect X from a same-cycle half only where the simulator keeps X
-    unknown_probe = 1'bx;
-    two_state = $test$plusargs("two_state") || !$isunknown(unknown_probe);
     $display("RAM wrapper test: Depth %0d, %s, %0d cycles per mix", Depth,
              (Depth * 64 > 4096) ? "macro tiles" : "flops", num_cycles);
-    errors         = 0;
-    cycles         = 0;
-    reads          = 0;
-    checked_halves = 0;
-    collisions     = 0;
-    clears         = 0;
-    expect_valid   = 1'b0;
-    expect_known   = '0;
-    expect_collide = '0;
+    errors           = 0;
+    cycles           = 0;
+    reads            = 0;
+    checked_halves   = 0;
+    read_after_write = 0;
+    same_tile_word   = 0;
+    same_tile        = 0;
+    dropped          = 0;
+    clears           = 0;
+    expect_valid     = 1'b0;
+    expect_known     = '0;
     for (int k = 0; k < HotWords; k++) begin
       hot_addr[k] = '0;
     end
     idle();
-    raddr    = '0;
-    waddr    = '0;
-    wmask    = '0;
-    wdata    = '0;
-    clr_addr = '0;
-    rst_n    = 1'b0;
+    raddr      = '0;
+    waddr      = '0;
+    wmask      = '0;
+    wdata      = '0;
+    clr_addr   = '0;
+    last_waddr = '0;
+    rst_n      = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -303,51 +352,32 @@ module tb_tcms_ram_1r1w #(
     phase("mixed", num_cycles, 60, 60, 0);
     phase("sparse", num_cycles / 4, 20, 20, 0);
     phase("clears", num_cycles / 4, 40, 40, 2);
-    clear_behind_write(200);
+    clear_after_write(200);
+    read_back();
     apply_reset();
     clear_sweep();
     phase("after reset", num_cycles / 4, 90, 90, 0);
+    read_back();
 
-    // Let the write buffer drain, then read back every word
-    @(negedge clk);
-    check_read();
-    idle();
-    repeat (4) @(negedge clk);
-    $display("[%0t] read back", $time);
-    for (int unsigned w = 0; w < Depth; w++) begin
-      @(negedge clk);
-      check_read();
-      idle();
-      re    = 1'b1;
-      raddr = addr_t'(w);
-      expect_valid = 1'b1;
-      expect_collide = '0;
-      for (int h = 0; h < Halves; h++) begin
-        expect_known[h] = ref_mem.exists(key_of(raddr, h));
-        expect_data[h]  = expect_known[h] ? ref_mem[key_of(raddr, h)] : 'x;
-      end
-      cycles++;
-    end
-    @(negedge clk);
-    check_read();
-    idle();
-    repeat (4) @(negedge clk);
-    check_read();
-
-    $display("%0d cycles, %0d reads, %0d halves checked, %0d same-cycle halves, %0d clears",
-             cycles, reads, checked_halves, collisions, clears);
-    if (errors == 0 && checked_halves > 0) begin
+    $display("%0d cycles, %0d reads, %0d halves checked, %0d clears", cycles, reads,
+             checked_halves, clears);
+    $display("%0d reads right after a write of the word, %0d beside a write in one tile",
+             read_after_write, same_tile);
+    $display("%0d reads in the tile word of a write, %0d same pair word accesses dropped",
+             same_tile_word, dropped);
+    if (errors == 0 && checked_halves > 0 && read_after_write > 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED: %0d errors", errors);
+      $display("TEST FAILED: %0d errors, %0d halves checked, %0d reads right after a write",
+               errors, checked_halves, read_after_write);
     end
     $finish;
   end
 
-  // Stop a hung run
+  // Stop a hung run after a fixed number of cycles
   initial begin
-    #(64'd100 * 64'd1000000);
-    $error("watchdog: simulation did not finish");
+    repeat (WatchdogCycles) @(posedge clk);
+    $error("watchdog: simulation did not finish in %0d cycles", WatchdogCycles);
     $display("TEST FAILED: watchdog");
     $finish;
   end

@@ -805,9 +805,10 @@ module tb_tcms_core;
         end
       end
       "pair_word": begin
-        if (tcms_core_probe_pkg::pair_collisions < 4) begin
+        // The issue rule delays a read that would meet a write of its pair word
+        if (tcms_core_probe_pkg::pair_collisions != 0) begin
           fail($sformatf(
-               "coverage goal missed: %0d reads of a pair word beside a write of its other half, expected 4",
+               "%0d reads of a pair word in the cycle of a write to its other half, expected none",
                tcms_core_probe_pkg::pair_collisions
                ));
         end
