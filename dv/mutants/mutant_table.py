@@ -1,0 +1,117 @@
+# Mutant table and unit map
+
+import glob
+import os
+
+TABLE = "dv/mutants/mutants.tsv"
+REMOVED = "dv/mutants/removed.tsv"
+SEED = "dv/mutants/seed.bin"
+
+COLUMNS = ("id", "unit", "file", "line", "class", "operator", "old", "new", "test", "outcome", "note")
+REMOVED_COLUMNS = COLUMNS
+
+TABLE_HEADER = (
+    "# Mutant table: deliberate test bugs. Each row is a one-line fault that",
+    "# dv/mutants/run_mutants.py applies to a copy of rtl/ and dv/ in the build",
+    "# folder, never to the design itself. Rows are written by",
+    "# dv/mutants/draw_mutants.py, the outcome column by run_mutants.py --record.",
+    "# A note of the form 'waived: REASON' or 'equivalent: PROOF' is hand-written,",
+    "# and so is the test of a survivor that a newer test catches.",
+)
+
+REMOVED_HEADER = (
+    "# Rows removed from the mutant table because the mutant did not build or its",
+    "# line is gone. A later draw skips these lines. Written by",
+    "# dv/mutants/draw_mutants.py --add.",
+)
+
+# Units, their files and the test that should catch a fault in them
+UNITS = (
+    ("intake", ("rtl/tcms_intake.sv",), "top_gaps_backpressure"),
+    ("hash", ("rtl/tcms_hash.sv",), "hash_large"),
+    ("scoreboard", ("rtl/tcms_scoreboard.sv", "rtl/tcms_sb_*.sv"), "core_random_zipf"),
+    ("bank_ctrl", ("rtl/tcms_bank_ctrl.sv", "rtl/tcms_bank.sv"), "core_random_zipf"),
+    ("update", ("rtl/tcms_update.sv",), "tcms_update_unit"),
+    ("epoch", ("rtl/tcms_epoch.sv",), "top_swap_sources"),
+    ("drain", ("rtl/tcms_drain.sv",), "drain_large"),
+    ("reporter", ("rtl/tcms_reporter.sv", "rtl/tcms_hh_filter.sv"), "reporter_large"),
+    ("regs", ("rtl/tcms_regs.sv",), "top_apb_regs"),
+)
+
+UNIT_NAMES = tuple(name for name, _, _ in UNITS)
+
+
+def unit_files(root="."):
+    """Return (unit, file) pairs of every existing unit file, packages left out."""
+    pairs = []
+    for unit, patterns, _ in UNITS:
+        seen = set()
+        for pattern in patterns:
+            for path in sorted(glob.glob(os.path.join(root, pattern))):
+                rel = os.path.relpath(path, root)
+                if rel.endswith("_pkg.sv") or rel in seen:
+                    continue
+                seen.add(rel)
+                pairs.append((unit, rel))
+    return pairs
+
+
+def unit_test(unit):
+    for name, _, test in UNITS:
+        if name == unit:
+            return test
+    raise KeyError(unit)
+
+
+def read_rows(path, columns):
+    """Read a tab-separated table with '#' comment lines and one header line."""
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path, encoding="utf-8") as handle:
+        header = None
+        for lineno, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if header is None:
+                if tuple(fields) != columns:
+                    raise SystemExit(f"{path}:{lineno}: header is not {' '.join(columns)}")
+                header = fields
+                continue
+            if len(fields) != len(columns):
+                raise SystemExit(f"{path}:{lineno}: {len(fields)} fields, expected {len(columns)}")
+            rows.append(dict(zip(columns, fields)))
+    return rows
+
+
+def write_rows(path, columns, header_lines, rows):
+    for row in rows:
+        for key in columns:
+            if "\t" in row.get(key, "") or "\n" in row.get(key, ""):
+                raise SystemExit(f"{path}: row {row.get('id')} field {key} holds a tab or newline")
+    temp = path + ".tmp"
+    with open(temp, "w", encoding="utf-8") as handle:
+        for line in header_lines:
+            handle.write(line + "\n")
+        handle.write("\t".join(columns) + "\n")
+        for row in rows:
+            handle.write("\t".join(row.get(key, "") for key in columns) + "\n")
+    os.replace(temp, path)
+
+
+def read_table(path=TABLE):
+    return read_rows(path, COLUMNS)
+
+
+def write_table(rows, path=TABLE):
+    write_rows(path, COLUMNS, TABLE_HEADER, rows)
+
+
+def read_removed(path=REMOVED):
+    return read_rows(path, REMOVED_COLUMNS)
+
+
+def write_removed(rows, path=REMOVED):
+    write_rows(path, REMOVED_COLUMNS, REMOVED_HEADER, rows)
