@@ -97,11 +97,15 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(call SYNTH_RUN,large,$(abspath $(BUILD))/synth) 2>&1 | tee $(BUILD)/synth/synth_large.log
 
+mutants: export TCMS_SIM_TEST = $(SIM_TEST)
+mutants: export TCMS_SIM_TEST_PARAM = $(SIM_TEST_PARAM)
+mutants: export TCMS_SIM_TEST_INIT = $(SIM_TEST_INIT)
+mutants: export TCMS_SIM_TEST_C = $(SIM_TEST_C)
 mutants:
 	@if [ ! -f $(MUTANT_RUNNER) ]; then \
 	  echo "mutants: $(MUTANT_RUNNER) does not exist yet, so no mutant ran" >&2; exit 1; \
 	fi
-	$(PYTHON) $(MUTANT_RUNNER)
+	$(PYTHON) $(MUTANT_RUNNER) --build-dir $(BUILD)/mutants --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)')
 
 # Count every test and every other check, and close with one summary line
 ci:
