@@ -341,12 +341,12 @@ A way is busy while any update from R1 to C targets it. A line is blocked while 
 
 Each line carries the copy bit of the epoch that allocated it. Lines of the other copy never hit and are never allocated. When the marker commits, the flush walks one way per cycle in all banks at once, writes every dirty old-copy line back into that copy and clears the valid bit of every old-copy line, which takes ``CacheWays`` cycles. The data ways are not cleared, because an allocating update always writes its way before the line can be read.
 
-RAM wrapper and write buffer
-============================
+RAM wrapper and pair words
+==========================
 
-``tcms_ram_1r1w`` stores two counters in one 64-bit pair word with a write mask per half. Above 4,096 bits it is built from 128 x 64 register-file tiles (``fakeregfile_128x64``), and below that from flops. A tile cannot read and write the same word in one cycle. The pipeline never reads a counter in the cycle it is written, but it may read counter ``2k`` while a commit writes counter ``2k+1``, and both live in one tile word.
+``tcms_ram_1r1w`` stores two counters in one 64-bit pair word with a write mask per half. Above 4,096 bits it is built from 128 x 64 register-file tiles (``fakeregfile_128x64``), and below that from flops. A tile cannot read and write the same word in one cycle, even when the write touches only the other half. Counters ``2k`` and ``2k+1`` of a bank share one tile word, so a read of one and a commit of the other on the same edge would return an undefined word.
 
-The wrapper therefore places a write whose word is being read in a buffer of two entries. A later write to a buffered word merges into its entry, a read of a buffered word takes the buffered halves, and one slot per cycle is written to its tile when its word is not being read, a buffered entry ahead of the new write. The clear drops entries of the word it sweeps. Simulation returns X for a half that is read and written in the same cycle (``collide_q``), so a missing forward in the pipeline shows up as X.
+Only one pair of accesses can meet that way: the read of an update at the end of R1 and the write of an older update at the end of C, which happens when the reader issues exactly four cycles after the writer. The scoreboard therefore holds a candidate for one cycle when its RAM read would meet a bypass write or a victim write-back of the same copy, bank and pair word issued four cycles before (``write_clash``, computed in P). A same-counter match at that distance is a forward, which skips the read. The drain reads a pair word once and writes it zero two cycles later, the flush writes only the copy that no update reads, and the clear runs alone, so none of them can meet a read either. The wrapper asserts that a read and a write of one pair word never fall in one cycle, and the tile model returns X for such a read.
 
 Epochs
 ======

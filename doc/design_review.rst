@@ -1,0 +1,109 @@
+=============
+Design review
+=============
+
+The plan was reviewed twice before design work, by reviewers who had only the requirements and the plan. Each row below is a failing case that held for the plan, the fix that the design carries, and the test or run that covers it. A row whose test does not exist yet says so.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - An update bypasses the cache, hits, or evicts a victim and writes counter q. A younger update sharing q issues three or four cycles later, reads a stale word or one written on the same edge, and the B output held the older result for one cycle only.
+     - Serious
+     - Every result, victims included, stays a forward source through two cycles of commit history (stages C, H1 and H2), covering dependences at distances 2, 3 and 4.
+     - ``core_dependences`` and ``core_dependences_small`` (distances 0 to 5 through hit, bypass and victim, with forwards from C, H1 and H2 required), ``core_murphi_victim_distance4``, ``core_murphi_victim_forward``, Murphi model ``pipeline_1way``
+   * - One key every cycle: folds follow a target and a later update sees a fold one cycle ahead, stalls, or forwards from a fold that has no result.
+     - Serious
+     - A fold is an alias of its target for dependences, distances and forwarding.
+     - ``core_same_tuple`` and ``core_same_tuple_small`` (one key at full rate, 2.000 and 1.000 updates per cycle, no bubble)
+   * - Threshold 6, counters at 5, X (weight 3) then Y (weight 4) folds into X. The sequential order reports (K, 8), a group estimate would report (K, 12).
+     - Serious
+     - Counters use the group total W, each member's estimate uses its own prefix weight.
+     - ``core_fold_prefix`` (the case itself, with the member 0, 1 and 2 cycles behind)
+   * - Byte mode with several folds of weight 40,000 to 65,535 overflows a 16 or 17-bit weight. A fold into a target already in A makes B a three-input add.
+     - Serious
+     - Folds join only targets that have not entered A. W is 19 bits and the row compare 20 bits.
+     - ``core_fold_max_weight``, ``core_saturation``, ``core_murphi_fold_after_a``
+   * - Lane 1 idle, lane 0 accepts K1 then K2, and both issue together. Both pop a per-lane key queue in one cycle and reports carry the wrong keys.
+     - Serious
+     - One key FIFO in acceptance order with two pushes and two pops per cycle.
+     - TBD
+   * - Input at two updates per cycle against issue at about 1.77. Nothing stops the intake when the issue queue fills behind the hash pipeline, and updates are lost.
+     - Minor
+     - The intake accepts only with room in the issue queue and the key FIFO for everything in the hash pipeline.
+     - TBD
+   * - An update misses, evicts a dirty line, and its row does not change. A write gated by the row mask leaves the victim's data under the new tag.
+     - Minor
+     - An allocating update always writes its way, clean or dirty. The row mask gates macro writes only.
+     - ``core_alloc_nochange``, ``core_murphi_alloc_unchanged``
+   * - A key cached clean in epoch 0 (copy 0) survives the flush. Two swaps later copy 0 is active again and the stale line hits.
+     - Serious
+     - The flush writes back dirty lines and invalidates every line of the old copy, in tags and data, before the drain.
+     - ``core_copy_flip`` and ``core_copy_flip_small`` (one key across four epochs), ``core_murphi_flush_writeback``
+   * - The queue is full. Lane 1 accepts B into its own skid buffer, and next cycle lane 0 accepts A, which overtakes B. A marker can overtake in the same way.
+     - Serious
+     - One ready for all lanes and one skid buffer for each cycle's pair. The marker goes in behind everything accepted.
+     - TBD
+   * - Disable, write a new seed that loads at once, enable. A repeated key moves to a fresh counter in mid-epoch and its estimate falls below its true count.
+     - Serious
+     - Pending values load at once only while disabled, idle and with the active copy untouched since it was cleared. Otherwise they wait for a marker.
+     - TBD
+   * - A marker waits at the reporter behind stalled reports while software writes the threshold and the mask. The epoch gets the old mask and the new threshold.
+     - Serious
+     - The whole pending set is copied into one staged set when the marker is taken, and each unit loads its fields from it where the marker passes.
+     - TBD
+   * - The issue stage (compares, youngest-match pick, fold target, both slot decisions, fanout) is about 22 gate levels (3.3 ns). The two-candidate filter lookup is about 2.9 ns.
+     - Serious
+     - A match stage P ahead of the issue stage I, with a lookahead head. The filter lookup takes two stages with a bypass of the previous cycle's inserts.
+     - TBD (synthesis run at 2.5 ns)
+   * - Stage A as first drawn (forward mux, compare, select, subtract) is about 3.1 ns and cannot be split without breaking the dependence rule.
+     - Serious
+     - The ordered differences are formed in parallel, their borrows serve as the compares, and one-hot selects pick the minimum and each row's difference.
+     - TBD (synthesis run at 2.5 ns)
+   * - A busy LRU way made the update evict the next line, a hot one, giving 1.83 to 1.85 writes per update. Counting the reset clear adds 0.13, and swaps inside the run about 0.5.
+     - Serious
+     - Bypass when the LRU way is busy. The reset clear writes full tile words. The figure is defined within one epoch and excludes zero writes.
+     - TBD
+   * - A timer swap while the input is idle runs a drain of 16,384 cycles of reads, so the idle rule fails near any swap. The drain also read each tile word twice.
+     - Serious
+     - Idle means no update and no flush or drain. A touched bit per burst region lets the drain skip untouched regions, and each tile word is read once.
+     - TBD
+   * - The target runs are about 3.1 million cycles of the full design against a ten-minute CI.
+     - Minor
+     - The long runs are separate tests that run in parallel.
+     - TBD
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Words 6 and 7 of a bank share one 64-bit tile word. A write of word 6 and a read of word 7 on one edge return an undefined tile word, and no dependence exists to forward from.
+     - Serious
+     - The scoreboard delays by one cycle a RAM read that would meet a write of its pair word, which can only happen four cycles after the writer issued. The RAM wrapper asserts that no read and write of one pair word share a cycle.
+     - ``core_pair_word``, ``ram_tiles``
+   * - A swap falls between software's writes of the four key mask words, and the epoch runs with a mask that nobody configured.
+     - Serious
+     - ``CMD.APPLY`` marks the pending set complete. A marker copies the set only when it is applied.
+     - TBD
+   * - Cache tags looked up in P go stale when an update in I allocates the way, and the younger update hits a line that now holds another counter.
+     - Serious
+     - Every update in P and in the lookahead head has its hit, miss and way corrected for each allocation, eviction and invalidation made before it issues.
+     - ``core_stale_tag``, ``core_murphi_tag_fix_in_p``, ``core_murphi_tag_fix_same_cycle``
+   * - When 64 flows fill the filter, a 65th heavy flow is never reported in that epoch.
+     - Serious
+     - A full filter replaces its oldest entry, so the report is emitted and the eviction is counted.
+     - ``reporter_large``, ``reporter_formal`` (65 keys and more in one epoch)
