@@ -38,6 +38,7 @@ module tb_tcms_top;
 
   // Whether a test checks pready in the first cycle after reset
   bit                      check_first_cycle = 1'b0;
+  bit                      pready_check_due = 1'b0;
 
   // Update lanes, two drivers in every build
   logic [      1:0]        lane_valid;
@@ -657,8 +658,12 @@ module tb_tcms_top;
       note("reset released");
       in_reset = 1'b0;
       nonzero_writes_at_reset = tcms_enable_probe_pkg::ram_nonzero_writes;
-      if (check_first_cycle && pready !== 1'b1) begin
-        fail("pready_o low in the first cycle after reset");
+      pready_check_due = check_first_cycle;
+    end else if (pready_check_due) begin
+      // A setup phase in the first cycle after reset has its access phase here
+      pready_check_due = 1'b0;
+      if (pready !== 1'b1) begin
+        fail("pready_o low in the second cycle after reset");
       end
     end
     int_events = '0;
