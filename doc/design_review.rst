@@ -34,11 +34,11 @@ First review
    * - Lane 1 idle, lane 0 accepts K1 then K2, and both issue together. Both pop a per-lane key queue in one cycle and reports carry the wrong keys.
      - Serious
      - One key FIFO in acceptance order with two pushes and two pops per cycle.
-     - TBD
+     - ``top_gaps_backpressure`` (per-lane gaps under report backpressure, every report's key checked against the model), ``reporter_large``
    * - Input at two updates per cycle against issue at about 1.77. Nothing stops the intake when the issue queue fills behind the hash pipeline, and updates are lost.
      - Minor
      - The intake accepts only with room in the issue queue and the key FIFO for everything in the hash pipeline.
-     - TBD
+     - ``top_gaps_backpressure`` and the throughput tests at full input rate, with the intake's reserved-room and the FIFO overflow assertions on
    * - An update misses, evicts a dirty line, and its row does not change. A write gated by the row mask leaves the victim's data under the new tag.
      - Minor
      - An allocating update always writes its way, clean or dirty. The row mask gates macro writes only.
@@ -50,35 +50,35 @@ First review
    * - The queue is full. Lane 1 accepts B into its own skid buffer, and next cycle lane 0 accepts A, which overtakes B. A marker can overtake in the same way.
      - Serious
      - One ready for all lanes and one skid buffer for each cycle's pair. The marker goes in behind everything accepted.
-     - TBD
+     - ``top_gaps_backpressure``, ``top_swap_in_flight`` (swaps during full-rate traffic, order checked by the model)
    * - Disable, write a new seed that loads at once, enable. A repeated key moves to a fresh counter in mid-epoch and its estimate falls below its true count.
      - Serious
      - Pending values load at once only while disabled, idle and with the active copy untouched since it was cleared. Otherwise they wait for a marker.
-     - TBD
+     - ``top_cfg_marker`` (disabled with counts in the active copy: ``CMD.APPLY`` waits for the marker)
    * - A marker waits at the reporter behind stalled reports while software writes the threshold and the mask. The epoch gets the old mask and the new threshold.
      - Serious
      - The whole pending set is copied into one staged set when the marker is taken, and each unit loads its fields from it where the marker passes.
-     - TBD
+     - ``top_cfg_marker`` (configuration writes while a marker waits behind held reports, and in the marker's cycle)
    * - The issue stage (compares, youngest-match pick, fold target, both slot decisions, fanout) is about 22 gate levels (3.3 ns). The two-candidate filter lookup is about 2.9 ns.
      - Serious
      - A match stage P ahead of the issue stage I, with a lookahead head. The filter lookup takes two stages with a bypass of the previous cycle's inserts.
-     - TBD (synthesis run at 2.5 ns)
+     - ``make synth``: met at 2.5 ns before layout, worst paths in the update engine
    * - Stage A as first drawn (forward mux, compare, select, subtract) is about 3.1 ns and cannot be split without breaking the dependence rule.
      - Serious
      - The ordered differences are formed in parallel, their borrows serve as the compares, and one-hot selects pick the minimum and each row's difference.
-     - TBD (synthesis run at 2.5 ns)
+     - ``make synth``: met at 2.5 ns before layout. A first run with an area-leaning setting missed by 201 ps in this stage and is the reason the script builds for speed
    * - A busy LRU way made the update evict the next line, a hot one, giving 1.83 to 1.85 writes per update. Counting the reset clear adds 0.13, and swaps inside the run about 0.5.
      - Serious
      - Bypass when the LRU way is busy. The reset clear writes full tile words. The figure is defined within one epoch and excludes zero writes.
-     - TBD
+     - ``top_throughput_zipf``: 1.650 write enables per update
    * - A timer swap while the input is idle runs a drain of 16,384 cycles of reads, so the idle rule fails near any swap. The drain also read each tile word twice.
      - Serious
      - Idle means no update and no flush or drain. A touched bit per burst region lets the drain skip untouched regions, and each tile word is read once.
-     - TBD
+     - ``top_idle`` (after traffic, after a drain and after a timer swap while idle), ``drain_large``
    * - The target runs are about 3.1 million cycles of the full design against a ten-minute CI.
      - Minor
      - The long runs are separate tests that run in parallel.
-     - TBD
+     - ``make ci`` prints its wall time
 
 Second review
 =============
@@ -98,7 +98,7 @@ Second review
    * - A swap falls between software's writes of the four key mask words, and the epoch runs with a mask that nobody configured.
      - Serious
      - ``CMD.APPLY`` marks the pending set complete. A marker copies the set only when it is applied.
-     - TBD
+     - ``top_cfg_marker`` checks ``CMD.APPLY`` at and around the marker. A test that splits the four mask writes by a swap without ``CMD.APPLY`` is not written yet
    * - Cache tags looked up in P go stale when an update in I allocates the way, and the younger update hits a line that now holds another counter.
      - Serious
      - Every update in P and in the lookahead head has its hit, miss and way corrected for each allocation, eviction and invalidation made before it issues.
