@@ -194,12 +194,12 @@ module tcms_intake
   assign busy_o  = inflight_q != '0 || key_count != '0;
 
   // Stream and queue checks
+  // Written on the ports themselves, because Verilator samples a helper net here one step late
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_check
-    logic waiting;
-    assign waiting = s_axis_tvalid_i[lane] && !s_axis_tready_o[lane];
     `TCMS_ASSERT(
         StreamHold_A,
-        waiting |=> s_axis_tvalid_i[lane] && $stable({s_axis_tdata_i[lane], s_axis_tuser_i[lane]}))
+        s_axis_tvalid_i[lane] && !s_axis_tready_o[lane] |=>
+            s_axis_tvalid_i[lane] && $stable({s_axis_tdata_i[lane], s_axis_tuser_i[lane]}))
   end
 
   `TCMS_ASSERT_INIT(LaneCount_A, NumLanes >= 1 && NumLanes <= 2)
