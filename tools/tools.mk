@@ -39,3 +39,16 @@ SYNTH_LINT = $(SYNTH) lint --top $(2) --rules chip --no-latches \
 # Router and equivalence checker
 PNR ?= laypnr
 EQUIV ?= eqcheck
+
+# Coverage runs of the same testbenches. The coverage script fills the fields
+# in braces: {cover} is the cover point file, {data} one test's data file.
+# The run-once code is compiled without optimization, because at the default
+# level the testbench classes alone take most of the build time.
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_OPT = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+COV_BUILD = $(VSIM_TEST_BUILD) --coverage-line --coverage-user $(COV_OPT) {cover}
+COV_PARAM = $(VSIM_TEST_PARAM)
+COV_C = $(VSIM_TEST_C)
+COV_RUN = $(VSIM_TEST_RUN) +verilator+coverage+file+{data}
+COV_MERGE = $(VERILATOR_COVERAGE) --write {out} {inputs}
+COV_ANNOTATE = $(VERILATOR_COVERAGE) --annotate {dir} --annotate-min 1 {data}
