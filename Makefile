@@ -19,6 +19,7 @@ TEST_LIST ?= dv/tests.list
 MUTANT_RUNNER := dv/mutants/run_mutants.py
 
 include tools/tools.mk
+include dv/coverage.mk
 
 .PHONY: help lint test elab model synth mutants ci versions clean
 
@@ -30,6 +31,7 @@ help:
 	@echo "  model     run the protocol models"
 	@echo "  synth     synthesize the full-size design"
 	@echo "  mutants   run the mutant table"
+	@echo "  coverage  line, branch and cover-point coverage in Verilator"
 	@echo "  ci        lint, test, elab and mutants, with one closing count"
 	@echo "  versions  print the version of every tool"
 	@echo "  clean     remove $(BUILD)/"

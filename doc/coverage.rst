@@ -1,0 +1,190 @@
+========
+Coverage
+========
+
+Line and branch coverage of the RTL is measured in Verilator, which runs the same testbenches as the simulator. The same runs count the cover points of the test plan, which are SVA ``cover property`` statements bound to the ports of ``tcms_top`` and of the RAM wrapper (see the test plan). The requirement is 90% of the RTL's lines and 90% of its branches, every exclusion with a reason, and every cover point of the test plan hit at least once.
+
+Running it
+==========
+
+Run ``make coverage``. It takes every test of ``dv/tests.list`` whose testbench and build are selected, builds each testbench configuration once with coverage on, runs its tests in parallel, merges their data and prints one line per design file and one per cover point. It fails when a selected test fails, when the RTL total is below either limit, when a cover point is not hit, or when a waiver no longer matches its line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``COVERAGE_BUILDS``
+     - ``large small``
+     - Builds whose tests are run
+   * - ``COVERAGE_TOPS``
+     - every testbench in ``dv/``
+     - Testbench tops whose tests are run
+   * - ``COVERAGE_LIST``
+     - ``dv/tests.list``
+     - Test list
+   * - ``COVERAGE_WAIVERS``
+     - ``dv/coverage_waivers.txt``
+     - Exclusions
+   * - ``COVERAGE_DIR``
+     - ``build/coverage``
+     - Builds, logs and data
+   * - ``ONLY``
+     - all
+     - Regular expression on test names
+   * - ``REPORT_ONLY``
+     - off
+     - Report on the data of the last run without running tests
+
+The results are left in ``COVERAGE_DIR``: one folder per build under ``builds/``, one log and data file per test under ``tests/``, the merged data in ``merged.dat``, sources annotated by ``verilator_coverage`` under ``annotated/``, and every point that was not reached in ``holes.txt``. The tool commands are the ``COV_*`` variables of the tool include.
+
+A test keeps its seed and plusargs from the list, except the long tests below, which run shorter so that the whole target stays within about ten minutes on eight cores. Their figures are still printed but are not the measured figures of the specification, which ``make test`` gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Plusargs under coverage
+   * - ``top_throughput_uniform``, ``top_throughput_zipf`` and their small lines
+     - ``+updates=40000``
+
+A test that is listed as a known issue is run as well. Its data is merged only when it passes, and its failure does not fail the target by itself. A cover point that only such a test reaches is then reported as not hit.
+
+How points are counted
+======================
+
+Verilator's ``--coverage-line`` places two kinds of points. A line point counts one block of statements: the body of a process, the statements of one ``if`` or ``case`` arm, a function body. A branch point counts one arm of an ``if`` (the ``else`` arm too, also where the source has none) or of a conditional operator. The figures below give both kinds as Verilator places them, so a "line" is a block and may span several source lines.
+
+Points are merged by source position over every instance, every build and every test, and a point counts as reached when any of them reached it. Only the design files of ``rtl/tcms_large.f`` and ``rtl/tcms_small.f`` are counted. The testbenches, the reference model and the register-file macro model are not. A file with processes but no points fails the target, because no selected test elaborated it. ``tcms_top.sv`` holds instances and assignments only and has no points.
+
+Cover points are Verilator's user points (``--coverage-user``). A cover point inside the design (``TCMS_COVER``) is printed for information and has no limit.
+
+Exclusions
+==========
+
+Each line of ``dv/coverage_waivers.txt`` leaves the points of one source line, or one arm of it, out of both the count and the total. It carries the text that must still be found on that line, so a waiver fails the run once its line has moved instead of excluding another point. A waived point that was reached after all is reported with a note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Lines
+     - Points
+     - Reason
+   * - ``tcms_hash.sv``, functions ``crc_shift``, ``key_matrix`` and ``seed_matrix``
+     - 8 line
+     - They run only at elaboration, where they build the constant hash matrices.
+   * - ``tcms_sb_match.sv``, function ``far_stage``
+     - 3 line
+     - Every call passes a loop constant, so the case is resolved at elaboration.
+   * - ``tcms_sb_issue.sv``, ``c == 1 ? go[0] : 1'b0``
+     - 1 branch (``cond_else``)
+     - Every build has at most two slots, so ``c`` is always 1.
+   * - ``tcms_ram_1r1w.sv``, address match of the flop variant
+     - 1 branch (``else``)
+     - Only the wrapper test builds the flop variant, with one word, where the only legal address always matches.
+
+Results
+=======
+
+The figures below were measured by ``make coverage`` with the default settings on the RTL, testbenches and test list of this revision. The target selected 66 tests in 16 builds and took 466 s of wall time with eight jobs, on a machine that other jobs shared. Seven of its tests stopped early, so a run in which they pass takes longer. The target failed, for the reasons given under the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Design file
+     - Lines (blocks)
+     - Branches
+     - Waived
+   * - ``tcms_pipe_reg.sv``
+     - 1 of 1
+     - 2 of 2
+     - 0
+   * - ``tcms_sync.sv``
+     - 1 of 1
+     - 2 of 2
+     - 0
+   * - ``tcms_skid.sv``
+     - 3 of 3
+     - 4 of 4
+     - 0
+   * - ``tcms_fifo.sv``
+     - 5 of 5
+     - 4 of 4
+     - 0
+   * - ``tcms_ram_1r1w.sv``
+     - 9 of 9
+     - 15 of 15
+     - 1
+   * - ``tcms_intake.sv``
+     - 15 of 15
+     - 12 of 12
+     - 0
+   * - ``tcms_hash.sv``
+     - 8 of 8
+     - 6 of 6
+     - 8
+   * - ``tcms_sb_tags.sv``
+     - 42 of 42
+     - 40 of 40
+     - 0
+   * - ``tcms_sb_match.sv``
+     - 26 of 26
+     - 12 of 12
+     - 3
+   * - ``tcms_sb_issue.sv``
+     - 36 of 36
+     - 45 of 45
+     - 1
+   * - ``tcms_scoreboard.sv``
+     - 23 of 23
+     - 14 of 14
+     - 0
+   * - ``tcms_bank.sv``
+     - 5 of 5
+     - 8 of 8
+     - 0
+   * - ``tcms_bank_ctrl.sv``
+     - 20 of 20
+     - 22 of 22
+     - 0
+   * - ``tcms_update.sv``
+     - 30 of 30
+     - 24 of 24
+     - 0
+   * - ``tcms_core.sv``
+     - 2 of 2
+     - 0 of 0
+     - 0
+   * - ``tcms_epoch.sv``
+     - 10 of 10
+     - 20 of 20
+     - 0
+   * - ``tcms_drain.sv``
+     - 22 of 22
+     - 26 of 26
+     - 0
+   * - ``tcms_reporter.sv``
+     - 33 of 33
+     - 29 of 30
+     - 0
+   * - ``tcms_regs.sv``
+     - 64 of 64
+     - 24 of 24
+     - 0
+   * - RTL total
+     - 355 of 355 (100%)
+     - 309 of 310 (99.7%)
+     - 13
+
+Both totals meet the 90% limits, and 53 of the 55 cover points were hit. The one branch that was not reached is the ``if`` arm of ``next_entry`` in ``tcms_reporter.sv``. The filter does wrap, because the caller's test of the last entry is taken 145 times in this run, but Verilator counts no entry into this arm, which ends in an early ``return``, while it counts the function's last line on every call. The point is left in the figures as Verilator counts it.
+
+The target still fails for two reasons.
+
+* Seven tests that the list marks as required fail in Verilator: ``top_swap_in_flight``, ``top_partial_collision``, ``top_gaps_backpressure``, ``top_reset_traffic``, ``top_slverr_reset``, ``top_random_mix`` and ``top_random_mix_b``. Each stops on assertion ``StreamHold_A`` of ``tcms_intake`` for lane 1. A monitor of the same ports built from plain flops sees no change of a waiting lane in ``top_random_mix``, and there the same property written on the port expressions instead of the intermediate net ``waiting`` does not fire and the test passes. The failure therefore comes from how Verilator samples that net, not from the stimulus. Their data is not merged.
+* ``DrainHighBase_C`` and ``ResetDuringDrain_C`` are reached only by ``top_slverr_reset``, one of those seven tests.
+
+Neither figure includes the formal build, which is not a product. Code that only that build elaborates is not measured.

@@ -1,0 +1,188 @@
+=========
+Test plan
+=========
+
+Titania-CMS is verified at two levels. The block-level testbench drives ``tcms_top`` through its ports only and checks every counter, report, drained image and register against a reference model written from the interface specification. The unit and core testbenches drive single units and the update core at their own ports and reach internal corners faster than the top level can. Every test is a line of ``dv/tests.list``, and ``make test`` runs them all in the simulator.
+
+The plan is black-box. Each feature below names the tests that exercise it and the cover point that shows the stimulus reached it. The cover points are SVA ``cover property`` statements in ``dv/cover/tcms_cover_points.sv``. Module ``tcms_cover_points`` is bound to ``tcms_top`` and sees only its ports. It decodes the APB transfers and keeps shadows of the registers it needs (``CTRL``, ``MODE.BYTE``, ``DRAIN_BASE``). Module ``tcms_cover_ram`` is bound to the RAM wrapper ``tcms_ram_1r1w``, which the interface specification names as an observation point. Neither module reads a signal inside the design. ``make coverage`` counts the cover points in Verilator and fails when one of them is never hit (see the coverage document).
+
+A cover point states what was seen at the ports, which is not always the internal event itself. Where a cover point is only a port-level sign of the event, the table says so.
+
+Updates
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - One lane with random gaps, counters checked through the drained image
+     - ``top_smoke``, ``top_smoke_small``
+     - ``DrainStart_C``
+   * - Both lanes accepted in one cycle with different keys, lane 0 applied first
+     - ``top_gaps_backpressure``, ``top_partial_collision``, ``top_random_mix``
+     - ``LanesDistinctKeys_C``
+   * - Both lanes carry the same key in one cycle (identical index tuple)
+     - ``top_same_keys``, ``core_same_tuple``
+     - ``LanesEqualKeys_C``
+   * - Lane 1 accepted while lane 0 is idle
+     - ``top_gaps_backpressure``, ``top_swap_in_flight``
+     - ``LaneOneAlone_C``
+   * - A partial collision with a write landing that cycle (keys that share the index of one row)
+     - ``top_partial_collision``, ``core_dependences``, ``core_pair_word``
+     - ``RamReadAfterWrite_C`` (a RAM word read in the cycle after it was written)
+   * - ``s_axis_tready_o`` low while a lane is valid
+     - most block-level tests
+     - ``InputStall_C``, ``InputStallEnabled_C`` (enabled and after the clear)
+   * - Weight 0 in byte mode
+     - ``top_weight_zero``
+     - ``ByteWeightZero_C``
+   * - Weight 65,535 in byte mode, saturation reached through folded weights
+     - ``top_saturation``, ``core_fold_max_weight``, ``core_saturation``
+     - ``ByteWeightMax_C``, ``DrainSaturatedCounter_C``
+   * - Key mask with cleared bits, keys that merge after the mask
+     - ``top_gaps_backpressure``, ``top_cfg_marker``
+     - ``KeyMaskPartial_C``
+
+Reports
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - Report backpressure from the sink
+     - ``top_gaps_backpressure``, ``top_cfg_marker``
+     - ``ReportBackpressure_C``
+   * - The report queue fills and the intake stalls
+     - ``top_gaps_backpressure``, ``top_random_mix``
+     - ``ReportBackpressureStall_C`` (a held report while a valid lane is not ready)
+   * - More than 64 reports in one epoch, filter evictions
+     - ``top_filter_full``, ``top_irq``
+     - ``ReportsBeyondFilter_C``, ``FilterEvictSeen_C``, ``EvictionsCounted_C``
+   * - Reports carry the epoch in which their update counted
+     - ``top_swap_in_flight``, ``top_cfg_marker``
+     - ``ReportLaterEpoch_C``
+
+Epochs and swaps
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - Swap by ``CMD.SWAP``
+     - most block-level tests
+     - ``SwapCommand_C``
+   * - A swap marker taken at full input rate, between an update's read and its write
+     - ``top_swap_in_flight``, ``top_swap_stall``, ``core_copy_flip``
+     - ``SwapUnderTraffic_C`` (a one-cycle stall between accepted cycles after a request)
+   * - Swap by the external tick
+     - ``top_cfg_marker``, ``top_swap_sources``, ``top_irq``
+     - ``TickRequest_C``
+   * - Swap by the epoch timer
+     - ``top_swap_sources``, ``top_idle``
+     - ``TimerDrain_C`` (a drain with no command or tick since the last one)
+   * - Requests from all three sources aimed at one cycle
+     - ``top_swap_sources``
+     - ``RequestsTogether_C`` (a command within four cycles of a tick, timer on)
+   * - A request while a swap is in progress is held and counted
+     - ``top_swap_sources``, ``top_irq``
+     - ``SwapWhileDraining_C``, ``StatusBusyDraining_C``, ``StatusHeld_C``, ``SwapHeldSeen_C``, ``HeldSwapsCounted_C``
+   * - Pending configuration applied at the marker, a write in the marker cycle
+     - ``top_cfg_marker``
+     - ``ApplyCommand_C``, ``StatusApplyPending_C``
+
+Drain
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - Address and data backpressure, random response latency
+     - ``top_gaps_backpressure``, ``top_slverr_reset``, ``drain_large``
+     - ``AddressBackpressure_C``, ``DataBackpressure_C``
+   * - An address accepted while the data of an earlier burst is still open
+     - ``top_smoke`` and most block-level tests
+     - ``AddressAheadOfData_C``
+   * - Write data of a burst ahead of its address
+     - none
+     - none. No run has seen the drain send data before its address. The specification allows either order, so the memory model accepts both, but only address first is exercised.
+   * - Eight bursts outstanding
+     - ``top_drain_cycles``, ``top_swap_sources``
+     - ``BurstsOutstandingMax_C``
+   * - Image base above 4 GiB
+     - ``top_slverr_reset``
+     - ``DrainHighBase_C``
+   * - SLVERR mid-drain, ``STATUS.IMAGE_BAD`` and ``DRAIN_ERRORS``
+     - ``top_slverr_reset``, ``top_irq``
+     - ``SlaveError_C``, ``StatusImageBad_C``, ``DrainErrorsCounted_C``
+
+Registers and interrupt
+=======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - Unmapped addresses complete with ``pslverr_o`` and read 0
+     - ``top_apb_regs``
+     - ``UnmappedRead_C``, ``UnmappedWrite_C``
+   * - Writes to read-only registers, a read of ``CMD``, address bits ``[1:0]`` ignored
+     - ``top_apb_regs``
+     - ``ReadOnlyWrite_C``, ``CommandRead_C``, ``UnalignedAddress_C``
+   * - ``PERIOD`` stores the nearest limit
+     - ``top_apb_regs``
+     - ``PeriodBelowRange_C``, ``PeriodAboveRange_C``
+   * - RC counters read and cleared, also in a cycle in which they count
+     - ``top_apb_regs``, most block-level tests
+     - ``CounterReadNonZero_C``, ``CounterClear_C``, ``CounterClearWhileCounting_C``
+   * - ``INT_STATUS`` cleared by W1C, ``irq_o`` raised through ``INT_ENABLE``
+     - ``top_irq``, ``top_filter_full``
+     - ``IntStatusClear_C``, ``InterruptRaised_C``
+   * - ``STATUS.IDLE`` after traffic
+     - most block-level tests
+     - ``StatusIdle_C``
+
+Reset
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - Memory clear after reset, ``STATUS.CLEARING``
+     - every block-level test, ``top_reset_traffic``
+     - ``RamClear_C``, ``StatusClearing_C``
+   * - Reset during a drain with traffic running
+     - ``top_slverr_reset``
+     - ``ResetDuringDrain_C``, ``ResetDuringTraffic_C``
+   * - Reset alone in mid-traffic
+     - ``top_reset_traffic``, ``core_reset_mid``
+     - ``ResetDuringTraffic_C``
+   * - An APB transfer whose setup phase falls in the first cycle after reset
+     - ``top_reset_traffic``, ``top_apb_regs``
+     - ``ApbFirstCycle_C``
+
+Measured figures
+================
+
+The figures of the interface specification (updates per cycle, write enables per update, idle, drain cycles and swap stall) are measured by ``top_throughput_uniform``, ``top_throughput_zipf`` and their small-build lines, ``top_idle``, ``top_drain_cycles`` and ``top_swap_stall``. Each test prints its figure and its limit and fails when the limit is missed. These tests need no cover point, because the figure itself is the result.

@@ -1,0 +1,22 @@
+# Coverage target
+
+COVERAGE_DIR ?= $(BUILD)/coverage
+COVERAGE_LIST ?= $(TEST_LIST)
+COVERAGE_BUILDS ?= large small
+COVERAGE_TOPS ?= tb_tcms_top tb_tcms_core tb_tcms_update tb_tcms_drain tb_tcms_reporter \
+  tb_tcms_hash tb_tcms_fifo tb_tcms_ram_1r1w tb_tcms_skid
+COVERAGE_WAIVERS ?= dv/coverage_waivers.txt
+
+.PHONY: coverage
+
+coverage: export TCMS_COV_BUILD = $(COV_BUILD)
+coverage: export TCMS_COV_PARAM = $(COV_PARAM)
+coverage: export TCMS_COV_C = $(COV_C)
+coverage: export TCMS_COV_RUN = $(COV_RUN)
+coverage: export TCMS_COV_MERGE = $(COV_MERGE)
+coverage: export TCMS_COV_ANNOTATE = $(COV_ANNOTATE)
+coverage:
+	@mkdir -p $(COVERAGE_DIR)
+	$(PYTHON) dv/coverage.py --list $(COVERAGE_LIST) --build-dir $(COVERAGE_DIR) --jobs $(JOBS) \
+	  --tops '$(COVERAGE_TOPS)' --builds '$(COVERAGE_BUILDS)' --waivers $(COVERAGE_WAIVERS) \
+	  $(if $(ONLY),--only '$(ONLY)') $(if $(REPORT_ONLY),--report-only)
