@@ -76,25 +76,25 @@ Results
    * - ``pipeline_1way``
      - 1,892,382
      - 2,801,663
-     - 316
+     - 158
      - pass
    * - ``pipeline_swap``
      - 763,044
      - 1,139,749
-     - 236
+     - 18
      - pass
    * - ``pipeline_2way``
      - 539,788
      - 807,003
-     - 212
+     - 9
      - pass
    * - ``epoch``
      - 474,432
      - 1,905,870
-     - 9
+     - 3
      - pass
 
-The three pipeline figures were taken with the three models running at once on 8 cores, three threads each. Compiling the generated C takes about two minutes per pipeline model and is not counted.
+The figures are from one ``make model`` run, which runs the models one after another. Compiling the generated C takes about two minutes per pipeline model and is not counted.
 
 Counterexamples
 ---------------
