@@ -32,7 +32,7 @@ help:
 	@echo "  synth     synthesize the full-size design"
 	@echo "  mutants   run the mutant table"
 	@echo "  coverage  line, branch and cover-point coverage in Verilator"
-	@echo "  ci        lint, test, elab and mutants, with one closing count"
+	@echo "  ci        lint, test, elab, coverage and mutants, with one closing count"
 	@echo "  versions  print the version of every tool"
 	@echo "  clean     remove $(BUILD)/"
 
@@ -131,6 +131,7 @@ ci:
 	fi; \
 	passed=$$((passed + tests_passed)); failed=$$((failed + tests_failed)); \
 	check elab; \
+	check coverage; \
 	if [ -f $(MUTANT_RUNNER) ]; then check mutants; \
 	else echo "CHECK SKIP mutants: there is no mutant table yet"; fi; \
 	echo "CI wall time: $$(( $$(date +%s) - start )) s"; \
