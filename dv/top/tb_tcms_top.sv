@@ -244,6 +244,10 @@ module tb_tcms_top;
 
   always @(posedge clk) reset_seen_q <= rst_n;
 
+  PrdataQuietOutsideReads :
+  assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable && !pwrite) |-> prdata == '0)
+  else fail("prdata_o not 0 outside the access phase of a read");
+
   PreadyHigh :
   assert property (@(posedge clk) disable iff (!rst_n) reset_seen_q |-> pready)
   else $error("pready low outside reset");
