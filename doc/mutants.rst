@@ -124,7 +124,7 @@ The row of a survivor can name a newer test that catches it, as the rows of m02 
 Results
 =======
 
-The figures below were measured by ``run_mutants.py --record``, the runner of the ``mutants`` target, on the table as it stands, with the tests of ``dv/tests.list`` at the time. The hash and the epoch manager have no row in this draw. The registers' rows did not run, because ``top_apb_regs`` fails on the unchanged design (``pready_o`` is low in the first cycle after reset).
+The figures below were measured by ``run_mutants.py --record``, the runner of the ``mutants`` target, on the table as it stands, with the tests of ``dv/tests.list`` at the time. The hash and the epoch manager have no row in this draw. The registers' rows ran once ``top_apb_regs`` passed on the unchanged design.
 
 .. list-table::
    :header-rows: 1
@@ -166,9 +166,9 @@ The figures below were measured by ``run_mutants.py --record``, the runner of th
      - 0
    * - Registers
      - 4
-     - 0
-     - 0
      - 4
+     - 0
+     - 0
 
 No row is waived. Five rows left the table and were replaced by later draws of the data class. Row m27 turned ``(SlotWidth + 1)'`` into a zero-width cast, and row m32 gave ``open_sum[1]`` a second driver, so neither elaborates. The lines of m19, m23 and m25 were changed by their designers after the draw.
 
@@ -178,6 +178,8 @@ Survivors
 m31 (bank controller, ``pair_of`` in ``rtl/tcms_bank.sv``) is equivalent in the large and small builds. The bit that the fault sets lies above the width of ``pair_t`` after the shift, so the cast drops it. ``dv/mutants/proofs/m31.sby`` proves the two expressions equal with the large and the small configuration packages, and the runner repeats that proof whenever the mutant survives. In the formal build, where a word has one bit, the two differ, and ``core_random_uniform_formal`` and ``core_random_mix_formal`` kill the mutant.
 
 m02 and m28 (scoreboard match stage) survived ``core_random_zipf`` and the twelve other large core tests, because the core testbench checks values only and never offers two independent updates per cycle for long. Their rows now name ``top_throughput_uniform``, which kills both.
+
+m04 and m10 (registers) survived ``top_apb_regs`` at first. m04 drives read data outside reads, which the specification then did not forbid. The specification now requires ``prdata_o`` to be 0 outside the access phase of a read, and the top testbench checks it, which kills m04. m10 changes when the first failing drain address is captured, which ``top_apb_regs`` never drives. Its row now names ``top_slverr_reset``, which kills it.
 
 * m02 widens the victim compare of an older slot issuing in the same cycle from ``victim_wb && same_bank && word`` to ``victim_wb || (same_bank && word)``. A younger update then waits a cycle behind every older slot that writes back a victim. Every result stays right, but the throughput test measures 0.91 updates per cycle against its limit of 1.5 (1.77 without the fault).
 * m28 inverts the bank compare of the pair in one cycle. Slot 1 then waits whenever any row's banks differ, and two updates whose rows all share banks but whose indices differ issue together. The throughput test fails on the scoreboard's ``OneSlotPerBank_A`` assertion.
