@@ -106,7 +106,7 @@ One transaction-level reference model (`dv/model`), written from the specificati
 These are the open points as of this version, each with its reason.
 
 - Layout, equivalence and gate-level checks (`make pnr`) are not written and have not been run. Timing is therefore shown only by synthesis before layout, and the hold and fast-corner checks of a release are missing.
-- The formal proofs of the core at the formal build's size are not part of `make ci` and their results are not recorded in this version.
+- The SymbiYosys proofs of the core at the formal build's size (pipeline equal to the sequential model, nothing lost or doubled across a swap) are not in this version, so `make ci` runs no formal target.
 - No clock gates are instantiated or inferred. The ASAP7 platform's list of cells not to use excludes its clock-gate cells, so register enables remain multiplexers and idle registers still see the clock.
 - Hash rows 2 and 3 (CRC-32K and CRC-32Q in the reflected form of the specification) are checked only against the project's own implementations, because no standard check values exist for those forms. Rows 0 and 1 are checked against zlib and the standard CRC-32C check value.
 - No test splits the four key-mask writes with a swap that comes without `CMD.APPLY`. `top_cfg_marker` checks `CMD.APPLY` around the marker only.
