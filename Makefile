@@ -20,6 +20,7 @@ MUTANT_RUNNER := dv/mutants/run_mutants.py
 
 include tools/tools.mk
 include dv/coverage.mk
+include formal/formal.mk
 
 .PHONY: help lint test elab model synth mutants ci versions clean
 
@@ -32,6 +33,7 @@ help:
 	@echo "  synth     synthesize the full-size design"
 	@echo "  mutants   run the mutant table"
 	@echo "  coverage  line, branch and cover-point coverage in Verilator"
+	@echo "  formal    bounded and unbounded proofs of the core (about 20 minutes, outside ci)"
 	@echo "  ci        lint, test, elab, coverage and mutants, with one closing count"
 	@echo "  versions  print the version of every tool"
 	@echo "  clean     remove $(BUILD)/"

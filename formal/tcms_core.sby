@@ -1,0 +1,40 @@
+[tasks]
+order bmc
+order_pairs bmc
+swap bmc
+progress bmc
+storage
+cover
+
+[options]
+bmc: mode bmc
+order: depth 13
+order_pairs: depth 18
+swap: depth 18
+progress: depth 30
+storage: mode prove
+cover: mode cover
+cover: depth 18
+
+[engines]
+bmc: abc bmc3
+storage: abc pdr
+cover: smtbmc yices
+
+[script]
+order: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0
+order_pairs: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0 -G UpdateLimit=2 -G MarkerLimit=1
+swap: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckStorage=0 -G CheckProgress=0 -G UpdateLimit=2 -G MarkerLimit=1
+progress: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckStorage=0 -G UpdateLimit=2 -G MarkerLimit=1
+storage: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckProgress=0
+cover: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0 -G UpdateLimit=3 -G MarkerLimit=1
+prep -top tcms_core_formal
+# Out-of-range array selects leave x constants on mux inputs; take the other input so that they
+# do not become free inputs in every step
+opt_expr -mux_undef
+opt_clean
+
+[files]
+rtl ../rtl
+formal/tcms_core_ref.sv tcms_core_ref.sv
+formal/tcms_core_formal.sv tcms_core_formal.sv

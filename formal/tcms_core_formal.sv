@@ -1,0 +1,342 @@
+// Formal harness of the update core
+
+module tcms_core_formal
+  import tcms_cfg_pkg::*;
+  import tcms_pkg::*;
+  import tcms_sb_pkg::*;
+#(
+    parameter bit          CheckOrder    = 1'b1,
+    parameter bit          CheckSwap     = 1'b1,
+    parameter bit          CheckStorage  = 1'b1,
+    parameter bit          CheckProgress = 1'b1,
+    parameter int unsigned WeightBits    = 2,
+    // Updates and markers pushed in the whole run
+    parameter int unsigned UpdateLimit   = 32'hffff_ffff,
+    parameter int unsigned MarkerLimit   = 32'hffff_ffff
+) (
+    input logic                     clk_i,
+    // Free stimulus, constrained below
+    input hash_beat_t               beat_i,
+    input logic       [SlotWidth:0] credit_return_i,
+    input drain_rd_t                drain_rd_i,
+    input drain_wr_t                drain_wr_i,
+    input logic                     touch_clr_i,
+    input row_t                     touch_clr_row_i,
+    input region_t                  touch_clr_region_i
+);
+
+  localparam int unsigned Copies = 2;
+  localparam int unsigned TagWidth = 4;
+  localparam int unsigned IqFreeWidth = $clog2(IssueQueueDepth + 1);
+
+  // The oldest update or marker must leave within twice the eight cycles that a lone update
+  // takes from push to result. The flush takes one cycle per way and one to signal.
+  localparam int unsigned ProgressLimit = 16;
+  localparam int unsigned FlushLimit = CacheWays + 1;
+
+  typedef logic [TagWidth-1:0] tag_t;
+
+  // Core ports
+  logic                                                rst_n;
+  logic       [    IqFreeWidth-1:0]                    iq_free;
+  result_t                                             result;
+  logic                                                active_copy;
+  logic                                                flush_done;
+  counter_t   [CountersPerBeat-1:0][              1:0] drain_rdata;
+  logic       [        NumRows-1:0][RegionsPerRow-1:0] touched;
+  logic                                                clearing;
+  logic       [        SlotWidth:0]                    folds;
+  logic                                                idle;
+
+  // Model outputs
+  logic       [       NumSlots-1:0]                    slot_used;
+  logic       [       NumSlots-1:0]                    slot_present;
+  logic       [       NumSlots-1:0]                    slot_marker;
+  tag_t       [       NumSlots-1:0]                    slot_tag;
+  counter_t   [       NumSlots-1:0]                    slot_value;
+  tag_t                                                result_tag;
+  logic       [               31:0]                    returned;
+  logic                                                model_copy;
+  logic       [               31:0]                    pending;
+  logic       [               31:0]                    flush_owed;
+  logic       [               31:0]                    held;
+  logic                                                drain_check;
+  counter_t   [CountersPerBeat-1:0][              1:0] drain_expect;
+  logic       [               31:0]                    head_age;
+  logic       [               31:0]                    flush_age;
+  logic                                                model_overflow;
+
+  hash_beat_t                                          beat;
+  logic       [               31:0]                    push_count;
+  logic       [               31:0]                    updates_q;
+  logic       [               31:0]                    markers_q;
+
+  // Hold reset in the first cycle only. Every other register of the core starts unconstrained.
+  logic                                                started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
+
+  tcms_core u_core (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .beat_i            (beat),
+      .iq_free_o         (iq_free),
+      .result_o          (result),
+      .credit_return_i   (credit_return_i),
+      .active_copy_o     (active_copy),
+      .flush_done_o      (flush_done),
+      .drain_rd_i        (drain_rd_i),
+      .drain_rdata_o     (drain_rdata),
+      .drain_wr_i        (drain_wr_i),
+      .touched_o         (touched),
+      .touch_clr_i       (touch_clr_i),
+      .touch_clr_row_i   (touch_clr_row_i),
+      .touch_clr_region_i(touch_clr_region_i),
+      .clearing_o        (clearing),
+      .folds_o           (folds),
+      .idle_o            (idle)
+  );
+
+  tcms_core_ref #(
+      .TagWidth(TagWidth)
+  ) u_ref (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .beat_i         (beat),
+      .result_marker_i(result.marker),
+      .result_valid_i (result.valid),
+      .credit_return_i(credit_return_i),
+      .flush_done_i   (flush_done),
+      .clearing_i     (clearing),
+      .drain_rd_i     (drain_rd_i),
+      .drain_wr_i     (drain_wr_i),
+      .slot_used_o    (slot_used),
+      .slot_present_o (slot_present),
+      .slot_marker_o  (slot_marker),
+      .slot_tag_o     (slot_tag),
+      .slot_value_o   (slot_value),
+      .result_tag_o   (result_tag),
+      .returned_o     (returned),
+      .copy_o         (model_copy),
+      .pending_o      (pending),
+      .flush_owed_o   (flush_owed),
+      .held_o         (held),
+      .drain_check_o  (drain_check),
+      .drain_expect_o (drain_expect),
+      .head_age_o     (head_age),
+      .flush_age_o    (flush_age),
+      .overflow_o     (model_overflow)
+  );
+
+  // Push nothing in reset, no update beside a marker, and weights of WeightBits bits. Doing this
+  // in logic rather than by assumptions keeps the upper weight bits constant for the solver.
+  always_comb begin
+    beat        = beat_i;
+    beat.marker = rst_n && beat_i.marker;
+    beat.valid  = (rst_n && !beat_i.marker) ? beat_i.valid : '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      beat.weight[l] = weight_t'(beat_i.weight[l][WeightBits-1:0]);
+    end
+  end
+
+  assign push_count = beat.marker ? 32'd1 : 32'($countones(beat.valid));
+
+  PushWithinFree_M :
+  assume property (@(posedge clk_i) push_count <= 32'(iq_free));
+
+  // Count the updates and markers against their bounds
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      updates_q <= '0;
+      markers_q <= '0;
+    end else if (beat.marker) begin
+      markers_q <= markers_q + 1;
+    end else begin
+      updates_q <= updates_q + push_count;
+    end
+  end
+
+  UpdateLimit_M :
+  assume property (@(posedge clk_i)
+      beat.marker || 33'(updates_q) + 33'(push_count) <= 33'(UpdateLimit));
+  MarkerLimit_M :
+  assume property (@(posedge clk_i) !beat.marker || markers_q < MarkerLimit);
+
+  // Return only credits of results already seen
+  CreditReturn_M :
+  assume property (@(posedge clk_i)
+      32'(credit_return_i) <= NumSlots && 32'(credit_return_i) <= held);
+
+  // Drain the shadow copy only after the flush of every pushed marker
+  DrainAfterFlush_M :
+  assume property (@(posedge clk_i)
+      !(drain_rd_i.valid || drain_wr_i.valid) || (rst_n && !clearing && pending == '0));
+  DrainReadRange_M :
+  assume property (@(posedge clk_i)
+      !drain_rd_i.valid || (32'(drain_rd_i.row) < NumRows
+                            && 32'(drain_rd_i.group) < BankGroups
+                            && 32'(drain_rd_i.pair) < PairWords));
+  DrainWriteRange_M :
+  assume property (@(posedge clk_i)
+      !drain_wr_i.valid || (32'(drain_wr_i.row) < NumRows
+                            && 32'(drain_wr_i.group) < BankGroups
+                            && 32'(drain_wr_i.pair) < PairWords));
+  DrainNoSameWord_M :
+  assume property (@(posedge clk_i)
+      !(drain_rd_i.valid && drain_wr_i.valid && drain_rd_i.row == drain_wr_i.row
+        && drain_rd_i.group == drain_wr_i.group && drain_rd_i.pair == drain_wr_i.pair));
+  TouchClearRange_M :
+  assume property (@(posedge clk_i)
+      !touch_clr_i || (32'(touch_clr_row_i) < NumRows
+                       && 32'(touch_clr_region_i) < RegionsPerRow));
+
+  // Results equal the sequential model, in acceptance order, and credits stay in range
+  if (CheckOrder) begin : g_order
+    for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+      ResultHasPush_A :
+      assert property (@(posedge clk_i) !rst_n || !slot_used[s] || slot_present[s]);
+      ResultKind_A :
+      assert property (@(posedge clk_i)
+          !rst_n || !slot_used[s] || slot_marker[s] == (s == 0 && result.marker));
+      EstimateMatches_A :
+      assert property (@(posedge clk_i)
+          !rst_n || !result.valid[s] || result.estimate[s] == slot_value[s]);
+    end
+    ResultMarkerAlone_A :
+    assert property (@(posedge clk_i) !rst_n || !result.marker || result.valid == '0);
+    ModelRoom_A :
+    assert property (@(posedge clk_i) !rst_n || !model_overflow);
+    CreditBound_A :
+    assert property (@(posedge clk_i)
+        !rst_n || (32'(u_core.u_scoreboard.credit_q) + 32'(credit_return_i)
+                   >= 32'(u_core.u_scoreboard.issued)
+                   && 32'(u_core.u_scoreboard.credit_q) <= ReportFifoDepth));
+  end
+
+  // Nothing lost or doubled across a swap, and the drain never meets a write
+  if (CheckSwap) begin : g_swap
+    for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+      ResultEpoch_A :
+      assert property (@(posedge clk_i) !rst_n || !slot_used[s] || slot_tag[s] == result_tag);
+    end
+    EpochCount_A :
+    assert property (@(posedge clk_i) !rst_n || !result.marker || slot_value[0] == returned);
+    ActiveCopy_A :
+    assert property (@(posedge clk_i) !rst_n || pending != '0 || active_copy == model_copy);
+    FlushDoneOwed_A :
+    assert property (@(posedge clk_i) !rst_n || !flush_done || flush_owed != '0);
+    DrainMatches_A :
+    assert property (@(posedge clk_i) !rst_n || !drain_check || drain_rdata == drain_expect);
+
+    for (genvar r = 0; r < NumRows; r++) begin : g_row
+      for (genvar b = 0; b < BanksPerRow; b++) begin : g_bank
+        for (genvar k = 0; k < Copies; k++) begin : g_copy
+          DrainReadNotWritten_A :
+          assert property (@(posedge clk_i)
+              !rst_n || !(u_core.u_bank_ctrl.g_row[r].g_bank[b].u_bank.drain_read[k]
+                          && u_core.u_bank_ctrl.g_row[r].g_bank[b].u_bank.we[k]
+                          && u_core.u_bank_ctrl.g_row[r].g_bank[b].u_bank.waddr[k]
+                             == u_core.u_bank_ctrl.g_row[r].g_bank[b].u_bank.raddr[k]));
+        end
+      end
+    end
+  end
+
+  // Update reads never meet a write of their pair word, and the queue stays in range
+  if (CheckStorage) begin : g_storage
+    for (genvar r = 0; r < NumRows; r++) begin : g_row
+      for (genvar b = 0; b < BanksPerRow; b++) begin : g_bank
+        for (genvar k = 0; k < Copies; k++) begin : g_copy
+          UpdateReadNotWritten_A :
+          assert property (@(posedge clk_i)
+              !rst_n || !(u_core.u_bank_ctrl.g_row[r].g_bank[b].u_bank.update_read[k]
+                          && u_core.u_bank_ctrl.g_row[r].g_bank[b].u_bank.we[k]
+                          && u_core.u_bank_ctrl.g_row[r].g_bank[b].u_bank.waddr[k]
+                             == u_core.u_bank_ctrl.g_row[r].g_bank[b].u_bank.raddr[k]));
+        end
+      end
+    end
+
+    QueueNoOverflow_A :
+    assert property (@(posedge clk_i)
+        !rst_n || 32'(u_core.u_scoreboard.push[0]) + 32'(u_core.u_scoreboard.push[1])
+                  <= 32'(u_core.u_scoreboard.queue_free));
+    QueueCount_A :
+    assert property (@(posedge clk_i)
+        !rst_n || 32'(u_core.u_scoreboard.queue_count) + 32'(u_core.u_scoreboard.queue_free)
+                  == IssueQueueDepth);
+    WindowBound_A :
+    assert property (@(posedge clk_i)
+        !rst_n || 32'(u_core.u_scoreboard.window_count_q) <= WindowDepth);
+  end
+
+  // The oldest entry and the flush make progress
+  if (CheckProgress) begin : g_progress
+    ResultProgress_A :
+    assert property (@(posedge clk_i) !rst_n || head_age <= ProgressLimit);
+    FlushProgress_A :
+    assert property (@(posedge clk_i) !rst_n || flush_age <= FlushLimit);
+  end
+
+  // Collect the paths that the covers look for
+  logic fold_seen;
+  logic forward_h2_seen;
+  logic victim_forward_seen;
+  logic hit_seen;
+  logic bypass_seen;
+  logic victim_seen;
+  logic flush_write_seen;
+
+  always_comb begin
+    fold_seen           = folds != '0;
+    forward_h2_seen     = 1'b0;
+    victim_forward_seen = 1'b0;
+    hit_seen            = 1'b0;
+    bypass_seen         = 1'b0;
+    victim_seen         = 1'b0;
+    flush_write_seen    = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int r = 0; r < NumRows; r++) begin
+        if (u_core.issue[s].valid && !u_core.issue[s].fold) begin
+          forward_h2_seen |= u_core.issue[s].fwd[r].stage == FwdH2;
+          victim_forward_seen |= u_core.issue[s].fwd[r].stage != FwdNone
+                                 && u_core.issue[s].fwd[r].victim;
+          hit_seen |= u_core.issue[s].hit[r];
+          bypass_seen |= !u_core.issue[s].hit[r] && !u_core.issue[s].alloc[r];
+        end
+        victim_seen |= u_core.commit[s].valid && u_core.commit[s].victim_wb[r];
+      end
+    end
+    for (int r = 0; r < NumRows; r++) begin
+      for (int b = 0; b < BanksPerRow; b++) begin
+        flush_write_seen |= u_core.flush[r][b].valid;
+      end
+    end
+  end
+
+  Fold_C :
+  cover property (@(posedge clk_i) rst_n && fold_seen);
+  ForwardH2_C :
+  cover property (@(posedge clk_i) rst_n && forward_h2_seen);
+  VictimForward_C :
+  cover property (@(posedge clk_i) rst_n && victim_forward_seen);
+  Hit_C :
+  cover property (@(posedge clk_i) rst_n && hit_seen);
+  Bypass_C :
+  cover property (@(posedge clk_i) rst_n && bypass_seen);
+  VictimWriteBack_C :
+  cover property (@(posedge clk_i) rst_n && victim_seen);
+  FlushWrite_C :
+  cover property (@(posedge clk_i) rst_n && flush_write_seen);
+  TwoResults_C :
+  cover property (@(posedge clk_i) rst_n && result.valid == '1);
+  NewEpochResult_C :
+  cover property (@(posedge clk_i) rst_n && result.valid[0] && result_tag != '0);
+  DrainAfterSwap_C :
+  cover property (@(posedge clk_i) rst_n && drain_check && result_tag != '0 && drain_expect != '0);
+
+endmodule

@@ -37,6 +37,7 @@ The behaviour at the ports and registers is specified in `doc/interface.rst`. Th
 | `make coverage` | Line, branch and cover-point coverage of the same tests in Verilator |
 | `make ci` | lint, test, elab, coverage and mutants, closing with one `N passed, N failed` line |
 | `make synth` | Synthesis of the full large build for ASAP7 at 2.5 ns, slow corner |
+| `make formal` | SymbiYosys proofs of the core at the formal build's size, outside `make ci` |
 | `make model` | The Murphi models of the pipeline and the epoch handshake (runs for about 15 minutes) |
 
 The test command is `make ci`, which `.ci/run` runs on a clean clone after installing its packages. Which tool runs each step, and their versions, is in `tools/README.rst`.
@@ -106,7 +107,7 @@ One transaction-level reference model (`dv/model`), written from the specificati
 These are the open points as of this version, each with its reason.
 
 - Layout, equivalence and gate-level checks (`make pnr`) are not written and have not been run. Timing is therefore shown only by synthesis before layout, and the hold and fast-corner checks of a release are missing.
-- The SymbiYosys proofs of the core at the formal build's size (pipeline equal to the sequential model, nothing lost or doubled across a swap) are not in this version, so `make ci` runs no formal target.
+- The SymbiYosys proofs of the core (`make formal`, `doc/formal.rst`) all pass but fall short of the depth aimed at: the proof that results equal the sequential model reaches depth 13 with free input, and the deeper proofs (depth 18, progress 30) allow only two updates and one marker. They run outside `make ci` because they take about 20 minutes, and their SVA versions are not yet bound into the core testbench.
 - No clock gates are instantiated or inferred. The ASAP7 platform's list of cells not to use excludes its clock-gate cells, so register enables remain multiplexers and idle registers still see the clock.
 - Hash rows 2 and 3 (CRC-32K and CRC-32Q in the reflected form of the specification) are checked only against the project's own implementations, because no standard check values exist for those forms. Rows 0 and 1 are checked against zlib and the standard CRC-32C check value.
 - No test splits the four key-mask writes with a swap that comes without `CMD.APPLY`. `top_cfg_marker` checks `CMD.APPLY` around the marker only.
