@@ -22,12 +22,12 @@ storage: abc pdr
 cover: smtbmc yices
 
 [script]
-order: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0
-order_pairs: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0 -G UpdateLimit=2 -G MarkerLimit=1
-swap: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckStorage=0 -G CheckProgress=0 -G UpdateLimit=2 -G MarkerLimit=1
-progress: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckStorage=0 -G UpdateLimit=2 -G MarkerLimit=1
-storage: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckProgress=0
-cover: read_slang -D FORMAL -f rtl/tcms_formal.f formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0 -G UpdateLimit=3 -G MarkerLimit=1
+order: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0
+order_pairs: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0 -G UpdateLimit=2 -G MarkerLimit=1
+swap: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckStorage=0 -G CheckProgress=0 -G UpdateLimit=2 -G MarkerLimit=1
+progress: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckStorage=0 -G UpdateLimit=2 -G MarkerLimit=1
+storage: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckProgress=0
+cover: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0 -G UpdateLimit=3 -G MarkerLimit=1
 prep -top tcms_core_formal
 # Out-of-range array selects leave x constants on mux inputs; take the other input so that they
 # do not become free inputs in every step
@@ -36,5 +36,6 @@ opt_clean
 
 [files]
 rtl ../rtl
+formal/ICGx1_ASAP7_75t_R.sv ICGx1_ASAP7_75t_R.sv
 formal/tcms_core_ref.sv tcms_core_ref.sv
 formal/tcms_core_formal.sv tcms_core_formal.sv

@@ -8,6 +8,7 @@ rtl/tcms_cfg_pkg_small.sv
 rtl/tcms_pkg.sv
 
 // Wrappers
+rtl/tcms_clock_gate.sv
 rtl/tcms_pipe_reg.sv
 rtl/tcms_sync.sv
 rtl/tcms_skid.sv
