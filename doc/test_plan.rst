@@ -117,9 +117,6 @@ Drain
    * - An address accepted while the data of an earlier burst is still open
      - ``top_smoke`` and most block-level tests
      - ``AddressAheadOfData_C``
-   * - Write data of a burst ahead of its address
-     - none
-     - none. No run has seen the drain send data before its address. The specification allows either order, so the memory model accepts both, but only address first is exercised.
    * - Eight bursts outstanding
      - ``top_drain_cycles``, ``top_swap_sources``
      - ``BurstsOutstandingMax_C``
@@ -129,6 +126,8 @@ Drain
    * - SLVERR mid-drain, ``STATUS.IMAGE_BAD`` and ``DRAIN_ERRORS``
      - ``top_slverr_reset``, ``top_irq``
      - ``SlaveError_C``, ``StatusImageBad_C``, ``DrainErrorsCounted_C``
+
+The drain sends the address of every burst before its data. The Titania-CMS interface, section "Drain", allows that order as well as the reverse, and a slave cannot make the master send its data first, so write data ahead of its address is never seen at the ports. The plan therefore has no row or cover point for it. The memory model still accepts both orders.
 
 Registers and interrupt
 =======================
