@@ -2134,6 +2134,447 @@ module tb_tcms_top;
   endtask
 
   // ------------------------------------------------------------------
+  // Epoch configuration, timer, held swaps and interrupt rules
+  // ------------------------------------------------------------------
+
+  localparam int unsigned SplitKeys = 48;
+  localparam int unsigned PeriodStep = 777;
+  localparam int unsigned UpperPeriodWindow = 250000;
+
+  logic            [127:0] split_keys[SplitKeys];
+  longint unsigned         apb_done_cycle = 0;
+
+  // Record the access phase of every completed transfer
+  always @(posedge clk) begin
+    if (rst_n && psel && penable && pready) begin
+      apb_done_cycle = now();
+    end
+  end
+
+  // Keys that differ in a few bits of one word, so masks merge some of them
+  task automatic split_traffic(int unsigned count);
+    logic [127:0] noise;
+    for (int unsigned n = 0; n < count; n++) begin
+      noise = 128'(rng.next() & 32'h0F0F_0F0F) << (32 * rng.below(4));
+      push(rng.below(Lanes), split_keys[rng.below(SplitKeys)] ^ (rng.chance(30) ? noise : '0),
+           16'(1 + rng.below(40)));
+    end
+  endtask
+
+  // Request a swap from one source and wait for its marker
+  task automatic split_swap(int unsigned source);
+    case (source)
+      0: begin
+        note("swap by CMD.SWAP");
+        apb_write(RegCmd, 32'(1 << CmdSwap));
+        wait_marker();
+      end
+      1: begin
+        note("swap by epoch_tick_i");
+        tick_pulse();
+        wait_marker();
+      end
+      default: begin
+        // Keep the lanes empty, so the marker is the only cycle with ready low
+        note("swap by the epoch timer");
+        wait_lanes_empty();
+        cycles(64);
+        marker_watch = 1'b1;
+        marker_watch_from = now();
+        set_ctrl(1'b1, 1'b1, 1'b1);
+        wait_marker(3 * PeriodMin);
+        set_ctrl(1'b1, 1'b0, 1'b1);
+      end
+    endcase
+  endtask
+
+  // Half of the key mask before a swap without CMD.APPLY, the rest after it
+  task automatic test_cfg_split_apply();
+    top_cfg_t    old_cfg;
+    top_cfg_t    new_cfg;
+    int unsigned first_word;
+    int unsigned word;
+    old_cfg = random_cfg(3, 1'b0);
+    old_cfg.key_mask[63:32] = rng.next() | 32'hF0F0_F0F0;
+    start(old_cfg);
+    set_ctrl(1'b1, 1'b0, 1'b1);
+    calibrate_cmd_delay();
+    calibrate_tick_delay();
+    apb_write(RegPeriod, PeriodMin);
+    foreach (split_keys[k]) split_keys[k] = rng.key();
+    set_gaps(40, 60);
+
+    for (int unsigned round = 0; round < 3; round++) begin
+      new_cfg = random_cfg(2 + rng.below(4), rng.chance(50));
+      for (int unsigned n = 0; n < 4; n++) begin
+        new_cfg.key_mask[32*n+:32] = rng.next() | 32'hF0F0_F0F0;
+      end
+      first_word = (2 * round + round / 2) % 4;
+      note($sformatf("round %0d: KEY_MASK%0d and KEY_MASK%0d before the swap", round, first_word,
+                     (first_word + 1) % 4));
+      split_traffic(1500);
+
+      // Write two mask words and the seeds, then swap without CMD.APPLY
+      for (int unsigned n = 0; n < 2; n++) begin
+        word = (first_word + n) % 4;
+        apb_write(RegKeyMask0 + 12'(4 * word), new_cfg.key_mask[32*word+:32]);
+      end
+      for (int unsigned n = 0; n < 4; n++) begin
+        apb_write(RegSeed0 + 12'(4 * n), new_cfg.seed[n]);
+      end
+      expect_reg(RegStatus, 32'h0, "STATUS.APPLY_PENDING before CMD.APPLY",
+                 32'(1 << StatusApplyPending));
+      split_swap(round);
+      if (model.cfg !== old_cfg) fail("model changed its configuration at a swap without CMD.APPLY");
+      for (int unsigned n = 0; n < 2; n++) begin
+        word = (first_word + n) % 4;
+        expect_reg(RegKeyMask0 + 12'(4 * word), new_cfg.key_mask[32*word+:32],
+                   "KEY_MASK written before the swap");
+      end
+
+      // Count on the old set while the rest of the new one is written
+      split_traffic(1500);
+      cycles(200);
+      for (int unsigned n = 2; n < 4; n++) begin
+        word = (first_word + n) % 4;
+        apb_write(RegKeyMask0 + 12'(4 * word), new_cfg.key_mask[32*word+:32]);
+      end
+      apb_write(RegMode, {31'b0, new_cfg.byte_mode});
+      apb_write(RegThreshold, new_cfg.threshold);
+      apb_write(RegCmd, 32'(1 << CmdApply));
+      expect_reg(RegStatus, 32'(1 << StatusApplyPending), "STATUS.APPLY_PENDING after CMD.APPLY",
+                 32'(1 << StatusApplyPending));
+      split_traffic(1500);
+      wait_drain();
+
+      // The next marker applies the whole set
+      apb_write(RegCmd, 32'(1 << CmdSwap));
+      wait_marker();
+      if (model.cfg !== new_cfg) fail("model did not take the whole pending set at the marker");
+      expect_reg(RegStatus, 32'h0, "STATUS.APPLY_PENDING after the marker",
+                 32'(1 << StatusApplyPending));
+      split_traffic(2000);
+      settle();
+      wait_drain();
+      check_counters();
+      old_cfg = new_cfg;
+    end
+  endtask
+
+  // Wait for a timer marker with the lanes empty
+  task automatic timer_marker(output longint unsigned marker_cycle);
+    wait_drain();
+    marker_watch = 1'b1;
+    marker_watch_from = now();
+    wait_marker(3 * PeriodMin);
+    marker_cycle = last_marker_cycle;
+  endtask
+
+  // Timer spacing follows PERIOD and its limits, a command marker restarts it
+  task automatic test_timer_period();
+    top_cfg_t        cfg;
+    longint unsigned previous;
+    longint unsigned current;
+    longint unsigned base_spacing;
+    longint unsigned command_marker;
+    cfg = random_cfg(0, 1'b0);
+    start(cfg);
+    for (int unsigned n = 0; n < 2000; n++) begin
+      push(n % Lanes, random_key_from(500, 23), 16'h1);
+    end
+    settle();
+
+    // Find the spacing at the lower limit
+    apb_write(RegPeriod, PeriodMin);
+    marker_watch = 1'b1;
+    marker_watch_from = now();
+    set_ctrl(1'b1, 1'b1, 1'b0);
+    wait_marker(3 * PeriodMin);
+    previous = last_marker_cycle;
+    timer_marker(current);
+    base_spacing = current - previous;
+    note($sformatf("timer markers %0d cycles apart at PERIOD %0d", base_spacing, PeriodMin));
+    if (base_spacing + 1 < PeriodMin) begin
+      fail($sformatf("timer markers %0d cycles apart, below PERIOD %0d", base_spacing, PeriodMin));
+    end
+
+    // Raise PERIOD by a step right after a marker
+    previous = current;
+    apb_write(RegPeriod, PeriodMin + PeriodStep);
+    timer_marker(current);
+    note($sformatf("timer markers %0d cycles apart at PERIOD %0d", current - previous,
+                   PeriodMin + PeriodStep));
+    if (current - previous != base_spacing + PeriodStep) begin
+      fail($sformatf("timer markers %0d cycles apart at PERIOD %0d, expected %0d",
+                     current - previous, PeriodMin + PeriodStep, base_spacing + PeriodStep));
+    end
+
+    // A write below the range counts the lower limit
+    previous = current;
+    apb_write(RegPeriod, 32'd5);
+    expect_reg(RegPeriod, PeriodMin, "PERIOD after a write below its range");
+    timer_marker(current);
+    if (current - previous != base_spacing) begin
+      fail($sformatf("timer markers %0d cycles apart after PERIOD was written 5, expected %0d",
+                     current - previous, base_spacing));
+    end
+
+    // A command marker restarts the count
+    wait_drain();
+    cycles(4000 + rng.below(4000));
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    wait_marker();
+    command_marker = last_marker_cycle;
+    note($sformatf("command marker %0d cycles after the timer marker", command_marker - current));
+    timer_marker(current);
+    if (current - command_marker != base_spacing) begin
+      fail($sformatf("timer marker %0d cycles after a command marker, expected %0d",
+                     current - command_marker, base_spacing));
+    end
+
+    // No timer swap while CTRL.ENABLE is 0, nor with CTRL.TIMER_EN 0
+    set_ctrl(1'b0, 1'b1, 1'b0);
+    wait_drain();
+    note("timer on with CTRL.ENABLE 0");
+    cycles(5 * PeriodMin / 2);
+    expect_reg(RegEpoch, model.epoch, "EPOCH after the timer ran with CTRL.ENABLE 0");
+    set_ctrl(1'b0);
+    set_ctrl(1'b1);
+    note("CTRL.ENABLE 1 with the timer off");
+    cycles(5 * PeriodMin / 2);
+    expect_reg(RegEpoch, model.epoch, "EPOCH after CTRL.ENABLE ran with the timer off");
+
+    // A write above the range counts the upper limit, far beyond this window
+    apb_write(RegPeriod, 32'hFFFF_FFFF);
+    expect_reg(RegPeriod, PeriodMax, "PERIOD after a write above its range");
+    set_ctrl(1'b1, 1'b1, 1'b0);
+    note($sformatf("timer on at PERIOD %0d for %0d cycles", PeriodMax, UpperPeriodWindow));
+    cycles(UpperPeriodWindow);
+    set_ctrl(1'b1);
+    expect_reg(RegEpoch, model.epoch, "EPOCH with PERIOD at its upper limit");
+    check_counters();
+  endtask
+
+  // Held swap under traffic: flag, interrupt, counter and the cycle it starts
+  task automatic test_swap_held();
+    top_cfg_t        cfg;
+    tb_zipf          zipf;
+    logic     [31:0] status;
+    int unsigned     markers_before;
+    longint unsigned wait_start;
+    int unsigned     drains_before;
+    bit              accepted_after_end;
+    cfg = random_cfg(6, 1'b0);
+    start(cfg);
+    set_ctrl(1'b1, 1'b0, 1'b1);
+    calibrate_cmd_delay();
+    calibrate_tick_delay();
+    apb_write(RegIntEnable, 32'(1 << IntSwapHeld));
+    apb_write(RegIntStatus, 32'h1F);
+    u_mem.set_latency(150, 250);
+    zipf = new(4000, 1.1);
+
+    // One lane at full rate, below what the block sustains
+    set_gaps(0, 100);
+    for (int unsigned n = 0; n < 90000; n++) begin
+      push(0, flow_key(zipf.sample(rng.uniform()), 24), 16'h1);
+    end
+    wait_accepted(accepted_total + 2000);
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    wait_marker();
+    cycles(1000);
+    apb_read(RegStatus, status);
+    if (!status[StatusSwapBusy] || !status[StatusDraining] || status[StatusHeld]) begin
+      fail($sformatf("STATUS 0x%02h during a drain with nothing held", status[7:0]));
+    end
+    expect_reg(RegHeldSwaps, 0, "HELD_SWAPS before any held request");
+    if (irq !== 1'b0) fail("irq_o high before a swap was held");
+
+    // Hold one request, then merge a tick and a command into it
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    apb_read(RegStatus, status);
+    if (!status[StatusHeld]) fail("STATUS.HELD not set by a request during the drain");
+    expect_reg(RegHeldSwaps, 1, "HELD_SWAPS after one held request");
+    expect_reg(RegIntStatus, 32'(1 << IntSwapHeld), "INT_STATUS.SWAP_HELD after a held request",
+               32'(1 << IntSwapHeld));
+    if (irq !== 1'b1) fail("irq_o low with INT_STATUS.SWAP_HELD set and enabled");
+    tick_pulse();
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    expect_reg(RegHeldSwaps, 3, "HELD_SWAPS after two merged requests");
+
+    // Clear the counter while held, then merge one more
+    apb_write(RegHeldSwaps, 32'hFFFF_FFFF);
+    expect_reg(RegHeldSwaps, 0, "HELD_SWAPS after a clearing write");
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    expect_reg(RegHeldSwaps, 1, "HELD_SWAPS after a merge that follows the clear");
+    if (model.reg_held_swaps != 1) fail("model HELD_SWAPS is not 1");
+    if (!model.swap_busy) fail("drain ended before the held requests were made");
+
+    // The held swap starts in the cycle after the last write response
+    markers_before = markers_seen;
+    drains_before = drains_done;
+    accepted_after_end = 1'b0;
+    wait_start = now();
+    while (markers_seen == markers_before) begin
+      @(posedge clk);
+      after_monitor();
+      if (drains_done != drains_before && now() == drain_last_b_cycle + 1 &&
+          last_accept_cycle == now()) begin
+        accepted_after_end = 1'b1;
+      end
+      if (now() > wait_start + 400000) begin
+        fail("held swap never started");
+        break;
+      end
+    end
+    cycles(8);
+    after_monitor();
+    if (markers_seen != markers_before + 1) begin
+      fail($sformatf("%0d markers for one held swap", markers_seen - markers_before));
+    end
+    note($sformatf("last write response in cycle %0d, held marker in cycle %0d",
+                   drain_last_b_cycle, last_marker_cycle));
+    if (last_marker_cycle != drain_last_b_cycle + 1) begin
+      fail($sformatf(
+           "held swap started %0d cycles after the last write response, expected in the next cycle%s",
+           last_marker_cycle - drain_last_b_cycle,
+           accepted_after_end ? ", and an update was accepted in the old epoch in that cycle" : ""));
+    end
+    if (u_lane0.queued() == 0) fail("traffic stopped before the held swap started");
+    apb_read(RegStatus, status);
+    if (!status[StatusSwapBusy] || status[StatusHeld]) begin
+      fail($sformatf("STATUS 0x%02h after the held swap started", status[7:0]));
+    end
+    expect_reg(RegHeldSwaps, 1, "HELD_SWAPS after the held swap started");
+    expect_reg(RegIntStatus, 32'(1 << IntSwapHeld), "INT_STATUS.SWAP_HELD after the held swap",
+               32'(1 << IntSwapHeld));
+
+    // Clear the flag, which lowers irq_o
+    apb_write(RegIntStatus, 32'(1 << IntSwapHeld));
+    expect_reg(RegIntStatus, 32'h0, "INT_STATUS.SWAP_HELD after its clear", 32'(1 << IntSwapHeld));
+    cycles(2);
+    if (irq !== 1'b0) fail("irq_o high after INT_STATUS.SWAP_HELD was cleared");
+    u_mem.set_latency(1, 40);
+    settle();
+    wait_drain();
+    check_counters();
+  endtask
+
+  // Aim one register write at the cycle of a drain's last write response
+  task automatic write_at_drain_end(longint unsigned first_burst, logic [11:0] addr,
+                                    logic [31:0] data, string name, int unsigned offset = 0);
+    longint unsigned release_cycle;
+    after_monitor();
+    release_cycle = now() + 40000;
+    u_mem.hold_response(first_burst + ImageBursts - 1, release_cycle - 1 - (now() - u_mem.cycle));
+    while (now() + 2 < release_cycle + offset) @(posedge clk);
+    if (!model.swap_busy && offset == 0) begin
+      fail("drain ended before its last response was released");
+      return;
+    end
+    apb_write(addr, data);
+    note($sformatf("%s write in cycle %0d, last write response in cycle %0d", name,
+                   apb_done_cycle, drain_last_b_cycle));
+    if (drain_last_b_cycle + offset != apb_done_cycle) begin
+      fail($sformatf("%s write in cycle %0d, last write response in cycle %0d; they were %0d apart",
+                     name, apb_done_cycle, drain_last_b_cycle, offset));
+    end
+  endtask
+
+  // INT_STATUS is set, masked and cleared bit by bit; irq_o follows
+  task automatic test_irq_rules();
+    top_cfg_t        cfg;
+    longint unsigned first_burst;
+    logic     [63:0] first_error;
+    cfg = random_cfg(4, 1'b0);
+    start(cfg);
+    for (int unsigned n = 0; n < 2000; n++) begin
+      push(n % Lanes, random_key_from(40, 25), 16'h1);
+    end
+    settle();
+
+    // Events set their bits with INT_ENABLE at 0
+    swap_and_drain();
+    check_counters();
+    if (int_status_q != IntBits'((1 << IntDrainDone) | (1 << IntSwap))) begin
+      fail("model INT_STATUS is not DRAIN_DONE and SWAP after a drain");
+    end
+    if (irq !== 1'b0) fail("irq_o high with INT_ENABLE at 0");
+
+    // Enabling a set bit raises irq_o, enabling a clear one does not
+    apb_write(RegIntEnable, 32'(1 << IntFilterEvict));
+    cycles(2);
+    if (irq !== 1'b0) fail("irq_o high with only a clear bit enabled");
+    apb_write(RegIntEnable, 32'(1 << IntDrainDone));
+    cycles(2);
+    if (irq !== 1'b1) fail("irq_o low after enabling a set bit");
+    apb_write(RegIntEnable, 32'h0);
+    cycles(2);
+    if (irq !== 1'b0) fail("irq_o high after INT_ENABLE was cleared");
+    check_counters();
+
+    // Writes of zeros, of clear bits and of bits above the field change nothing
+    apb_write(RegIntEnable, 32'h1F);
+    apb_write(RegIntStatus, 32'h0);
+    apb_write(RegIntStatus, 32'hFFFF_FFE0);
+    apb_write(RegIntStatus, 32'((1 << IntDrainErr) | (1 << IntFilterEvict) | (1 << IntSwapHeld)));
+    check_counters();
+    if (irq !== 1'b1) fail("irq_o low after clears of bits that were not set");
+
+    // One cleared bit leaves irq_o high through the other
+    apb_write(RegIntStatus, 32'(1 << IntDrainDone));
+    cycles(2);
+    if (irq !== 1'b1) fail("irq_o low with INT_STATUS.SWAP still set");
+    apb_write(RegIntStatus, 32'(1 << IntSwap));
+    check_counters();
+    if (irq !== 1'b0) fail("irq_o high with INT_STATUS clear");
+
+    // A clear in the cycle of the last, failing response keeps both bits
+    apb_write(RegIntStatus, 32'h1F);
+    for (int unsigned n = 0; n < 1000; n++) begin
+      push(n % Lanes, random_key_from(40, 26), 16'h1);
+    end
+    settle();
+    first_burst = u_mem.aw_count;
+    u_mem.inject_slverr(first_burst + ImageBursts - 1);
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    wait_marker();
+    write_at_drain_end(first_burst, RegIntStatus, 32'((1 << IntDrainDone) | (1 << IntDrainErr)),
+                       "INT_STATUS");
+    wait_drain();
+    check_counters();
+    expect_reg(RegIntStatus, 32'((1 << IntDrainDone) | (1 << IntDrainErr)),
+               "INT_STATUS after a clear in the cycle of its events",
+               32'((1 << IntDrainDone) | (1 << IntDrainErr)));
+    first_error = drain_base_used + 64'((ImageBursts - 1) * BurstBytes);
+    expect_reg(RegDrainErrAddrLo, first_error[31:0], "DRAIN_ERR_ADDR_LO of the last burst");
+
+    // A counter clear in the cycle of a failing response; the first address stays
+    apb_write(RegDrainBaseLo, 32'h0004_0000);
+    first_burst = u_mem.aw_count;
+    u_mem.inject_slverr(first_burst + ImageBursts - 1);
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    wait_marker();
+    write_at_drain_end(first_burst, RegDrainErrors, 32'h1, "DRAIN_ERRORS");
+    wait_drain();
+    check_counters();
+    expect_reg(RegDrainErrors, 0, "DRAIN_ERRORS after a clear in the cycle of an error");
+    expect_reg(RegDrainErrAddrLo, first_error[31:0], "DRAIN_ERR_ADDR_LO while DRAIN_ERR stays set");
+    expect_reg(RegStatus, 32'(1 << StatusImageBad), "STATUS.IMAGE_BAD", 32'(1 << StatusImageBad));
+
+    // The same clear one cycle after the failing response
+    apb_write(RegDrainBaseLo, 32'h0008_0000);
+    first_burst = u_mem.aw_count;
+    u_mem.inject_slverr(first_burst + ImageBursts - 1);
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    wait_marker();
+    write_at_drain_end(first_burst, RegDrainErrors, 32'h1, "DRAIN_ERRORS", 1);
+    wait_drain();
+    check_counters();
+    expect_reg(RegDrainErrors, 0, "DRAIN_ERRORS after a clear in the cycle after an error");
+  endtask
+
+  // ------------------------------------------------------------------
   // Measurements
   // ------------------------------------------------------------------
 
@@ -2494,6 +2935,10 @@ module tb_tcms_top;
       "swap_sources": test_swap_sources();
       "filter_full": test_filter_full();
       "weight_zero": test_weight_zero();
+      "cfg_split_apply": test_cfg_split_apply();
+      "timer_period": test_timer_period();
+      "swap_held": test_swap_held();
+      "irq_rules": test_irq_rules();
       "apb_regs": test_apb_regs();
       "irq": test_irq();
       "throughput_uniform": run_throughput(1'b0);
