@@ -86,20 +86,29 @@ Epochs and swaps
      - ``top_swap_in_flight``, ``top_swap_stall``, ``core_copy_flip``
      - ``SwapUnderTraffic_C`` (a one-cycle stall between accepted cycles after a request)
    * - Swap by the external tick
-     - ``top_cfg_marker``, ``top_swap_sources``, ``top_irq``
+     - ``top_cfg_marker``, ``top_swap_sources``, ``top_irq``, ``top_cfg_split_apply``
      - ``TickRequest_C``
    * - Swap by the epoch timer
-     - ``top_swap_sources``, ``top_idle``
+     - ``top_swap_sources``, ``top_idle``, ``top_timer_period``
      - ``TimerDrain_C`` (a drain with no command or tick since the last one)
+   * - Timer markers follow ``PERIOD`` exactly, a write below the range counts the lower limit, a command marker restarts the count, and no timer swap comes while ``CTRL.ENABLE`` or ``CTRL.TIMER_EN`` is 0
+     - ``top_timer_period``
+     - ``TimerDrain_C``, ``PeriodBelowRange_C``, ``PeriodAboveRange_C``
    * - Requests from all three sources aimed at one cycle
      - ``top_swap_sources``
      - ``RequestsTogether_C`` (a command within four cycles of a tick, timer on)
    * - A request while a swap is in progress is held and counted
-     - ``top_swap_sources``, ``top_irq``
+     - ``top_swap_sources``, ``top_irq``, ``top_swap_held``
      - ``SwapWhileDraining_C``, ``StatusBusyDraining_C``, ``StatusHeld_C``, ``SwapHeldSeen_C``, ``HeldSwapsCounted_C``
+   * - A held swap, with one lane at full rate, starts in the cycle after the last write response, ``STATUS.HELD`` falls, and ``HELD_SWAPS`` is cleared while a swap is held
+     - ``top_swap_held``
+     - ``StatusHeld_C``, ``HeldSwapsCounted_C`` (the test checks the cycle of the marker itself)
    * - Pending configuration applied at the marker, a write in the marker cycle
      - ``top_cfg_marker``
      - ``ApplyCommand_C``, ``StatusApplyPending_C``
+   * - Two key-mask words written before a swap without ``CMD.APPLY`` (by command, tick and timer), the other two and ``CMD.APPLY`` after it, so the next epoch runs on the old set and the one after on the new set
+     - ``top_cfg_split_apply``, ``top_cfg_split_apply_small``
+     - ``KeyMaskPartial_C``, ``ApplyCommand_C``, ``StatusApplyPending_C``
 
 Drain
 =====
@@ -152,8 +161,14 @@ Registers and interrupt
      - ``top_apb_regs``, most block-level tests
      - ``CounterReadNonZero_C``, ``CounterClear_C``, ``CounterClearWhileCounting_C``
    * - ``INT_STATUS`` cleared by W1C, ``irq_o`` raised through ``INT_ENABLE``
-     - ``top_irq``, ``top_filter_full``
+     - ``top_irq``, ``top_filter_full``, ``top_irq_rules``
      - ``IntStatusClear_C``, ``InterruptRaised_C``
+   * - ``irq_o`` follows ``INT_ENABLE`` over bits that are already set, and writes of clear bits, zeros or bits above the field change nothing
+     - ``top_irq_rules``
+     - ``IntStatusClear_C``, ``InterruptRaised_C``
+   * - A W1C of ``INT_STATUS`` and a clear of ``DRAIN_ERRORS`` in the cycle of the last, failing write response, and the first failing address kept while ``DRAIN_ERR`` stays set
+     - ``top_irq_rules``
+     - ``SlaveError_C``, ``IntStatusClear_C`` (the test checks that the write and the response fall in one cycle)
    * - ``STATUS.IDLE`` after traffic
      - most block-level tests
      - ``StatusIdle_C``
