@@ -163,9 +163,7 @@ module tcms_drain
   logic                            b_error;
   burst_count_t                    b_count_q;
   logic         [AxiAddrWidth-1:0] b_addr_q;
-  logic                            done_q;
-  logic                            err_event_q;
-  logic         [AxiAddrWidth-1:0] err_addr_q;
+  logic                            b_last;
   logic                            image_bad_q;
 
   assign touched_flat = touched_i;
@@ -350,6 +348,7 @@ module tcms_drain
   assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
   assign b_fire = m_axi_bvalid_i && m_axi_bready_o;
   assign b_error = b_fire && (m_axi_bresp_i != RespOkay);
+  assign b_last  = b_fire && (b_count_q == burst_count_t'(TotalBursts - 1));
   assign fifo_pop = {1'b0, w_fire};
 
   // Count bursts from the address handshake to the response
@@ -366,16 +365,11 @@ module tcms_drain
       write_open_q  <= '0;
       b_count_q     <= '0;
       b_addr_q      <= '0;
-      done_q        <= 1'b0;
-      err_event_q   <= 1'b0;
-      err_addr_q    <= '0;
       image_bad_q   <= 1'b0;
     end else begin
       outstanding_q <= outstanding_d;
       write_open_q  <= write_open_q + outstanding_t'(aw_fire)
                      - outstanding_t'(w_fire && m_axi_wlast_o);
-      done_q <= 1'b0;
-      err_event_q <= b_error;
 
       // Capture the base at the start
       if (drain_start_i) begin
@@ -399,13 +393,11 @@ module tcms_drain
         if (b_fire) begin
           b_count_q <= b_count_q + 1'b1;
           b_addr_q  <= b_addr_q + AxiAddrWidth'(BurstBytes);
-          if (b_count_q == burst_count_t'(TotalBursts - 1)) begin
-            busy_q <= 1'b0;
-            done_q <= 1'b1;
-          end
+        end
+        if (b_last) begin
+          busy_q <= 1'b0;
         end
         if (b_error) begin
-          err_addr_q  <= b_addr_q;
           image_bad_q <= 1'b1;
         end
       end
@@ -431,11 +423,13 @@ module tcms_drain
   // Response channel
   assign m_axi_bready_o  = busy_q;
 
-  assign drain_done_o    = done_q;
+  // Report the end and every error in the cycle of the response, so the epoch manager and the
+  // registers see them as the specification times them
+  assign drain_done_o    = b_last;
   assign busy_o          = busy_q;
-  assign err_event_o     = err_event_q;
-  assign err_addr_o      = err_addr_q;
-  assign image_bad_o     = image_bad_q;
+  assign err_event_o     = b_error;
+  assign err_addr_o      = b_addr_q;
+  assign image_bad_o     = image_bad_q || b_error;
 
   // Leave the response ID and the second FIFO port unused, because every burst has ID 0
   logic unused_ports;

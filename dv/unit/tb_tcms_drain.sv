@@ -370,6 +370,23 @@ module tb_tcms_drain;
         b_count++;
         last_b_cycle = cycle;
       end
+
+      // Check error events here, after the response that raises them is queued, because the
+      // drain reports an error in the cycle of its response
+      if (err_event) begin
+        err_seen++;
+        if (err_expected.size() == 0) begin
+          $error("cycle %0d: error event at %h with no error response", cycle, err_addr);
+          errors++;
+        end else begin
+          addr_t address;
+          address = err_expected.pop_front();
+          if (err_addr != address) begin
+            $error("cycle %0d: error address %h, expected %h", cycle, err_addr, address);
+            errors++;
+          end
+        end
+      end
       if (!bvalid || bready) begin
         if (resp_due.size() > 0 && resp_due[0] <= cycle) begin
           bvalid <= 1'b1;
@@ -388,20 +405,6 @@ module tb_tcms_drain;
   // Drain results as they happen
   always @(posedge clk) begin
     if (rst_n) begin
-      if (err_event) begin
-        err_seen++;
-        if (err_expected.size() == 0) begin
-          $error("cycle %0d: error event at %h with no error response", cycle, err_addr);
-          errors++;
-        end else begin
-          addr_t address;
-          address = err_expected.pop_front();
-          if (err_addr != address) begin
-            $error("cycle %0d: error address %h, expected %h", cycle, err_addr, address);
-            errors++;
-          end
-        end
-      end
       if (drain_done) begin
         done_pulses++;
       end
