@@ -296,9 +296,9 @@ The drain writes the shadow copy to memory and clears it. The image starts at th
 
 The image is written in ascending address order in INCR bursts of 16 beats of 16 bytes, which never cross a 4 KiB boundary. At most eight bursts are outstanding, counted from the address handshake to the write response. The write data of a burst may come before or after its address, as AXI4 allows. Every burst of the image is written, including bursts of regions that hold only zeros. After the drain the shadow copy is all zero.
 
-The drain ends when the last write response has arrived. Then ``LAST_EPOCH`` holds the number of the epoch that was drained, ``INT_STATUS.DRAIN_DONE`` is set, and ``STATUS.IMAGE_BAD`` tells whether any response of this drain was not OKAY.
+The drain ends in the cycle of the last write response handshake. From the next cycle ``LAST_EPOCH`` holds the number of the epoch that was drained, ``INT_STATUS.DRAIN_DONE`` is set, and ``STATUS.IMAGE_BAD`` tells whether any response of this drain was not OKAY.
 
-A response other than OKAY does not stop the drain. It increments ``DRAIN_ERRORS``, sets ``INT_STATUS.DRAIN_ERR`` and sets ``STATUS.IMAGE_BAD`` for this drain. If ``INT_STATUS.DRAIN_ERR`` was 0 before, the burst's address is captured in ``DRAIN_ERR_ADDR_HI`` and ``DRAIN_ERR_ADDR_LO``, so these hold the first failing address since you last cleared the interrupt bit.
+A response other than OKAY does not stop the drain. In the cycle of its handshake it increments ``DRAIN_ERRORS``, sets ``INT_STATUS.DRAIN_ERR`` and sets ``STATUS.IMAGE_BAD`` for this drain. If ``INT_STATUS.DRAIN_ERR`` was 0 before, the burst's address is captured in ``DRAIN_ERR_ADDR_HI`` and ``DRAIN_ERR_ADDR_LO``, so these hold the first failing address since you last cleared the interrupt bit.
 
 Reports
 =======

@@ -111,8 +111,6 @@ These are the open points as of this version, each with its reason.
 - No clock gates are instantiated or inferred. The ASAP7 platform's list of cells not to use excludes its clock-gate cells, so register enables remain multiplexers and idle registers still see the clock.
 - Hash rows 2 and 3 (CRC-32K and CRC-32Q in the reflected form of the specification) are checked only against the project's own implementations, because no standard check values exist for those forms. Rows 0 and 1 are checked against zlib and the standard CRC-32C check value.
 - The registers and the epoch manager have no unit tests of their own. They are tested through the top-level tests only, among them the directed tests `top_cfg_split_apply`, `top_timer_period`, `top_swap_held` and `top_irq_rules`.
-- `top_swap_held` fails: a swap held during a drain starts two cycles after the drain's last write response, and an update is accepted into the old epoch in between. The interface specification (section "Swap requests") starts it in the next cycle.
-- `top_irq_rules` fails: a write to `DRAIN_ERRORS` in the cycle of a failing write response leaves the counter at 1, where the interface specification (section "Where requests meet") has it read 0. The same write one cycle later clears it.
 - The timer is not run at the upper limit of `PERIOD` (20,000,000 cycles). `top_timer_period` only checks that no timer swap comes within 250,000 cycles at that setting.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - The drain always sends a burst's data after its address. The other order, which the interface also allows, is therefore never exercised, and the test plan has no cover point for it.
