@@ -32,6 +32,7 @@ module tcms_fifo #(
   count_t             pop_count;
   logic   [      1:0] head_valid_q;
   logic   [Depth-1:0] entry_en;
+  logic   [Depth-1:0] entry_clk;
   T                   entry_d      [Depth];
   T                   entry_q      [Depth];
 
@@ -70,10 +71,18 @@ module tcms_fifo #(
       end
     end
 
+    // Clock the entry only in the cycle it is written
+    tcms_clock_gate u_entry_gate (
+        .clk_i    (clk_i),
+        .en_i     (entry_en[i]),
+        .test_en_i(1'b0),
+        .clk_o    (entry_clk[i])
+    );
+
     tcms_pipe_reg #(
         .T(T)
     ) u_entry (
-        .clk_i(clk_i),
+        .clk_i(entry_clk[i]),
         .en_i (entry_en[i]),
         .d_i  (entry_d[i]),
         .q_o  (entry_q[i])

@@ -21,6 +21,8 @@ module tcms_skid #(
   logic out_load;
   logic out_data_en;
   logic skid_data_en;
+  logic out_data_clk;
+  logic skid_data_clk;
   T     out_data_d;
   T     skid_data_q;
 
@@ -48,10 +50,25 @@ module tcms_skid #(
   assign skid_data_en = !out_load && in_fire;
   assign out_data_d   = skid_valid_q ? skid_data_q : in_data_i;
 
+  // Clock each data register only when it loads
+  tcms_clock_gate u_out_gate (
+      .clk_i    (clk_i),
+      .en_i     (out_data_en),
+      .test_en_i(1'b0),
+      .clk_o    (out_data_clk)
+  );
+
+  tcms_clock_gate u_skid_gate (
+      .clk_i    (clk_i),
+      .en_i     (skid_data_en),
+      .test_en_i(1'b0),
+      .clk_o    (skid_data_clk)
+  );
+
   tcms_pipe_reg #(
       .T(T)
   ) u_out_data (
-      .clk_i(clk_i),
+      .clk_i(out_data_clk),
       .en_i (out_data_en),
       .d_i  (out_data_d),
       .q_o  (out_data_o)
@@ -60,7 +77,7 @@ module tcms_skid #(
   tcms_pipe_reg #(
       .T(T)
   ) u_skid_data (
-      .clk_i(clk_i),
+      .clk_i(skid_data_clk),
       .en_i (skid_data_en),
       .d_i  (in_data_i),
       .q_o  (skid_data_q)
