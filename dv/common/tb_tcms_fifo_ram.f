@@ -1,0 +1,2 @@
+// RAM FIFO testbench
+dv/common/tb_tcms_fifo_ram.sv
