@@ -4,8 +4,9 @@
 // Configuration package
 rtl/tcms_cfg_pkg_large.sv
 
-// Common package
+// Common packages
 rtl/tcms_pkg.sv
+rtl/tcms_sb_pkg.sv
 
 // Wrappers
 rtl/tcms_clock_gate.sv
@@ -13,12 +14,13 @@ rtl/tcms_pipe_reg.sv
 rtl/tcms_sync.sv
 rtl/tcms_skid.sv
 rtl/tcms_fifo.sv
+rtl/tcms_fifo_ram.sv
 rtl/tcms_ram_1r1w.sv
+rtl/tcms_ram_1r1w_wide.sv
 
 // Units
 rtl/tcms_intake.sv
 rtl/tcms_hash.sv
-rtl/tcms_sb_pkg.sv
 rtl/tcms_sb_tags.sv
 rtl/tcms_sb_match.sv
 rtl/tcms_sb_issue.sv

@@ -41,6 +41,8 @@ module tcms_reporter
   localparam int unsigned CreditWidth = $clog2(ReportFifoDepth + 1) + 1;
   localparam int unsigned FifoCountWidth = $clog2(ReportFifoDepth) + 1;
   localparam int unsigned ReportKeyWidth = 128;
+  localparam int unsigned FlopLimitBits = 4096;
+  localparam bit ReportTiles = ReportFifoDepth * ReportWidth > FlopLimitBits;
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [FilterEntries-1:0] entry_mask_t;
@@ -119,12 +121,12 @@ module tcms_reporter
   logic                        stream_wait;
   logic         [         1:0] report_push;
   report_t                     report_data        [            2];
-  report_t                     report_head        [            2];
-  // One word leaves per cycle, so the second head is not read
+  report_t                     report_head;
+  // One word leaves per cycle, so the second valid is not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [         1:0] report_head_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [         1:0] report_pop;
+  logic                        report_pop;
   fifo_count_t                 report_count;
   fifo_count_t                 report_free;
 
@@ -348,10 +350,12 @@ module tcms_reporter
     end
   end
 
-  // Report FIFO, drained by the stream one word per cycle
-  tcms_fifo #(
-      .T    (report_t),
-      .Depth(ReportFifoDepth)
+  // Report FIFO, drained by the stream one word per cycle. Past 4,096 bits it
+  // is kept in register-file tiles.
+  tcms_fifo_ram #(
+      .T       (report_t),
+      .Depth   (ReportFifoDepth),
+      .UseTiles(ReportTiles)
   ) u_report_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -365,8 +369,8 @@ module tcms_reporter
   );
 
   assign m_axis_tvalid_o = report_head_valid[0];
-  assign m_axis_tdata_o  = report_head[0];
-  assign report_pop      = {1'b0, m_axis_tvalid_o && m_axis_tready_i};
+  assign m_axis_tdata_o  = report_head;
+  assign report_pop      = m_axis_tvalid_o && m_axis_tready_i;
   assign stream_wait     = m_axis_tvalid_o && !m_axis_tready_i;
 
   // Count reports, evictions and updates that will not report
@@ -383,7 +387,7 @@ module tcms_reporter
 
   // Return at most NumSlots credits a cycle and hold the rest. A cycle can
   // free every slot and pop a report as well.
-  assign credit_sum = credit_pending_q + credit_t'(quiet_total) + credit_t'(report_pop[0]);
+  assign credit_sum = credit_pending_q + credit_t'(quiet_total) + credit_t'(report_pop);
   assign credit_out_d = (credit_sum > credit_t'(NumSlots)) ? credit_t'(NumSlots) : credit_sum;
   assign credit_pending_d = credit_sum - credit_out_d;
 

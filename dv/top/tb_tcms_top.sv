@@ -217,6 +217,16 @@ module tb_tcms_top;
       .clr_i  (clr_i)
   );
 
+  // The queue RAM counts toward the idle rule only, so its writes carry no mask
+  bind tcms_ram_1r1w_wide tcms_ram_enable_probe u_enable_probe (
+      .clk_i  (clk_i),
+      .re_i   (re_i),
+      .we_i   (we_i),
+      .wmask_i(2'b00),
+      .wdata_i('0),
+      .clr_i  (1'b0)
+  );
+
   bind tcms_pipe_reg tcms_pipe_enable_probe u_enable_probe (
       .clk_i(clk_i),
       .en_i (en_i)
