@@ -12,7 +12,7 @@ package tcms_cfg_pkg;
 
   // Queue depths
   localparam int unsigned IssueQueueDepth = 4;
-  localparam int unsigned KeyFifoDepth = 16;
+  localparam int unsigned KeyFifoDepth = 32;
   localparam int unsigned ReportFifoDepth = 8;
   localparam int unsigned FilterEntries = 4;
 

@@ -12,7 +12,7 @@ package tcms_cfg_pkg;
 
   // Queue depths
   localparam int unsigned IssueQueueDepth = 16;
-  localparam int unsigned KeyFifoDepth = 64;
+  localparam int unsigned KeyFifoDepth = 32;
   localparam int unsigned ReportFifoDepth = 32;
   localparam int unsigned FilterEntries = 64;
 

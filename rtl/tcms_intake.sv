@@ -5,6 +5,7 @@
 module tcms_intake
   import tcms_cfg_pkg::*;
   import tcms_pkg::*;
+  import tcms_sb_pkg::WindowDepth;
 (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -40,6 +41,9 @@ module tcms_intake
   localparam int unsigned KeyCountWidth = $clog2(KeyFifoDepth) + 1;
   localparam int unsigned EntryWidth = $clog2(NumLanes + 1);
   localparam int unsigned InflightStages = 1 + HashLatency;
+  // Stages R1 to C, where an issued update holds its key
+  localparam int unsigned IssuedStages = 5;
+  localparam int unsigned KeyBound = IssueQueueDepth + WindowDepth + NumSlots * IssuedStages;
 
   typedef logic [IqCountWidth-1:0] iq_count_t;
   typedef logic [KeyCountWidth-1:0] key_count_t;
@@ -212,5 +216,12 @@ module tcms_intake
   `TCMS_ASSERT(IqReserved_A, inflight_q <= iq_free_i)
   `TCMS_ASSERT(InflightSum_A, inflight_q == inflight_sum)
   `TCMS_ASSERT(KeyRoom_A, key_count_t'(accepted_o) <= key_free)
+
+  // Key FIFO depth. A key is held from acceptance to its result at C, and
+  // the queue reservation, the window and the fixed stages R1 to C bound the
+  // keys held. Room in the issue queue then always implies room for keys.
+  `TCMS_ASSERT_INIT(KeyFifoDepth_A, KeyFifoDepth >= KeyBound)
+  `TCMS_ASSERT(KeyBound_A, key_count <= key_count_t'(KeyBound))
+  `TCMS_ASSERT(KeyNeverLimits_A, iq_room |-> key_room)
 
 endmodule
