@@ -90,7 +90,11 @@ module tcms_ram_1r1w_wide #(
     end
 
     // Select the tile row read last and drop the padding
-    assign rdata_o = word_t'(row_rdata[read_row_q]);
+    if (TileRows > 1) begin : g_row_mux
+      assign rdata_o = word_t'(row_rdata[read_row_q]);
+    end else begin : g_row_direct
+      assign rdata_o = word_t'(row_rdata[0]);
+    end
 
   end else begin : g_flops
 
