@@ -148,9 +148,9 @@ A build is selected by its file list, which compiles one file of the package ``t
      - 16
      - 4
    * - Key FIFO (``KeyFifoDepth``)
-     - 64
-     - 64
-     - 16
+     - 32
+     - 32
+     - 32
    * - Report FIFO and credits (``ReportFifoDepth``)
      - 32
      - 32
@@ -182,6 +182,10 @@ A build is selected by its file list, which compiles one file of the package ``t
    * - 128 x 64 tiles per wrapper
      - 4
      - 8
+     - none (flops)
+   * - 128 x 64 tiles of the report FIFO
+     - 6
+     - 6
      - none (flops)
 
 A value marked "interface" is the one given in the Titania-CMS interface, sections "Reports", "Drain" and "Swap requests". Slots equal lanes (``NumSlots``). The scoreboard keeps a window of three entries per slot and matches the first two per slot (``WindowDepth`` and ``LookaheadDepth`` in ``tcms_sb_pkg``).
@@ -257,7 +261,7 @@ An update moves down the pipeline in a slot. Slot 0 always holds the older updat
      - Compare with the filter, decide and insert, push the report
    * - Report
      - 14
-     - ``u_report_fifo`` (``tcms_fifo``)
+     - ``u_report_fifo`` (``tcms_fifo_ram``)
      - Present the report word on ``m_axis``
 
 The cycle column counts from acceptance for an update that waits nowhere. Such an update's report is valid on ``m_axis_tvalid_o`` 14 cycles after the cycle of acceptance.
@@ -348,6 +352,79 @@ RAM wrapper and pair words
 
 Only one pair of accesses can meet that way: the read of an update at the end of R1 and the write of an older update at the end of C, which happens when the reader issues exactly four cycles after the writer. The scoreboard therefore holds a candidate for one cycle when its RAM read would meet a bypass write or a victim write-back of the same copy, bank and pair word issued four cycles before (``write_clash``, computed in P). A same-counter match at that distance is a forward, which skips the read. The drain reads a pair word once and writes it zero two cycles later, the flush writes only the copy that no update reads, and the clear runs alone, so none of them can meet a read either. The wrapper asserts that a read and a write of one pair word never fall in one cycle, and the tile model returns X for such a read.
 
+Queue storage
+=============
+
+The queues of the block are placed as shown below. Widths are those of the large build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 16 40
+
+   * - Queue
+     - Instance (module)
+     - Entries x bits
+     - Storage
+   * - Issue queue
+     - ``u_queue`` (``tcms_fifo``)
+     - 16 x 73
+     - Flops, one clock gate per entry
+   * - Key FIFO
+     - ``u_key_fifo`` (``tcms_fifo``)
+     - 32 x 128
+     - Flops, one clock gate per entry
+   * - Report FIFO
+     - ``u_report_fifo`` (``tcms_fifo_ram``)
+     - 32 x 192
+     - Six register-file tiles and a two-entry head buffer of gated flops
+   * - Drain write FIFO
+     - ``u_write_fifo`` (``tcms_fifo``)
+     - 4 x 129
+     - Flops, one clock gate per entry
+   * - Intake skid buffer
+     - ``u_skid`` (``tcms_skid``)
+     - 2 x 291
+     - Flops, one clock gate per register
+   * - Report filter
+     - ``g_entry`` (``tcms_reporter``)
+     - 64 x 128
+     - Flops
+
+Key FIFO depth
+--------------
+
+The key FIFO holds each accepted key from its acceptance until the update's result leaves C, where the reporter pops it. Its depth is set to the most keys that the pipeline can hold at once, so the FIFO never needs the register-file tiles. At the start of any cycle, every held key belongs to an update in one of these places:
+
+* the skid buffer or a hash stage, or the issue queue. The intake accepts only while the issue queue has room for the new updates and for every entry still in the skid and hash stages, so these places hold at most ``IssueQueueDepth`` updates together.
+* the scoreboard window, which holds at most ``WindowDepth`` (``3 * NumSlots``) entries.
+* one of the stages R1, R2, A, B and C, each of which holds at most ``NumSlots`` updates. No stage below I can stall, so an issued update reaches C exactly five cycles after its issue.
+
+The bound is therefore ``IssueQueueDepth + WindowDepth + 5 * NumSlots``, which is 32 in the large build, 24 in the small build and 20 in the formal build. ``KeyFifoDepth`` is the next power of two, 32 in every build, and 32 x 128 bits is exactly the 4,096 bits that stay in flops. Markers take queue and window entries but no key, so they only lower the count. ``tcms_intake`` checks the bound in three ways: an elaboration check that ``KeyFifoDepth`` is at least the bound, ``KeyBound_A`` on the FIFO count, and ``KeyNeverLimits_A``, which asserts that whenever the issue queue has room, the key FIFO has room for both lanes. The key FIFO therefore never lowers ``s_axis_tready_o`` on its own.
+
+Report FIFO in tiles
+--------------------
+
+The report FIFO cannot be sized down the same way, because its depth is also the number of report credits (see Reporter). A credit taken at I in cycle 6 is returned by the decide stage and can be taken again at I in cycle 15, so a credit serves one update every nine cycles. Sixteen credits would cap the large build at 16 updates in nine cycles (1.78 per cycle), below the rate that ``top_throughput_zipf`` measures with 32. At 32 x 192 bits the FIFO is past the flop limit, so ``tcms_fifo_ram`` keeps it in register-file tiles behind the queue RAM wrapper ``tcms_ram_1r1w_wide``.
+
+The entries alternate between two banks by the low bit of their position, so the two reports of one cycle are written to different banks. Each bank is one ``tcms_ram_1r1w_wide`` of 16 words of 192 bits, which is three 128 x 64 tiles side by side with only 16 words of each used. The two oldest entries are held in a buffer of two flop entries, and ``m_axis_tdata_o`` is read from it.
+
+* A push goes straight into the buffer when the RAM holds no older entry and the buffer has room at the end of the cycle. Otherwise it is written to its bank.
+* The oldest RAM entry is read when the buffer will hold at most one entry at the end of the cycle. The word lands on the tile output one cycle later and is written into the buffer in that cycle, ahead of any push.
+
+These two rules keep the oldest entry in the buffer whenever the FIFO is not empty (``HeadInBuffer_A``), so a report is valid on ``m_axis`` one cycle after its push and the stream can take one report per cycle, exactly as with a flop FIFO. A bank word is never read and written on one edge, because that would need 32 entries in the RAM while a read is landing. The tiles are enabled only while reports pass through the RAM, so they add no enable in an idle block. In the top-level testbench their reads and writes count toward the idle rule, but not toward the write enables per update, which count counter writes only.
+
+The same module is used in the formal build, where the 8 x 192-bit report FIFO stays in flops below the limit (``UseTiles`` is 0).
+
+Filter in flops
+---------------
+
+The report filter (``FilterEntries`` keys of 128 bits) stays in flops, although it holds 8,192 bits. Every candidate key is compared with all 64 entries in the lookup stage, so all entries must be readable in every cycle. A register-file tile returns one word per read port and cycle.
+
+Clock gating of the queues
+--------------------------
+
+Every FIFO entry of ``tcms_fifo``, both data registers of ``tcms_skid``, and the head buffer and the flop words of ``tcms_fifo_ram`` and ``tcms_ram_1r1w_wide`` are clocked through their own ``tcms_clock_gate``. The gate's enable is the register's write enable, and the register still holds that enable itself (``tcms_pipe_reg``), so the function never depends on the gate. ``test_en_i`` is tied to 0 because the block has no scan. Pointers, counts and valid bits stay on the free-running clock. A queue entry therefore sees the clock only in the cycle it is written, which is once per update for the key FIFO and the issue queue.
+
 Epochs
 ======
 
@@ -436,7 +513,7 @@ The RAM tiles have no reset. After reset ``tcms_bank_ctrl`` sweeps one tile word
 Low power
 =========
 
-The RTL instantiates no clock gates. It saves power with enables:
+The storage of the FIFOs and the skid buffer is clock gated, as described under Queue storage. Elsewhere the RTL saves power with enables:
 
 * Every datapath register is a ``tcms_pipe_reg`` whose ``en_i`` is high only for valid data.
 * A cache hit reads a way register and a forwarded row reads nothing, so the RAM is read only by misses without a forward and by the drain.
@@ -490,16 +567,25 @@ Shared wrappers
      - Register with enable ``en_i`` and no reset. Every datapath register, the cache ways, the filter keys and the FIFO entries.
    * - ``tcms_fifo``
      - ``T``, ``Depth``
-     - Up to two pushes and two pops per cycle, two heads, registered count and free count. ``Depth`` is a power of two of at least 2. Issue queue, key FIFO, report FIFO, drain write FIFO.
+     - Up to two pushes and two pops per cycle, two heads, registered count and free count, a clock gate per entry. ``Depth`` is a power of two of at least 2. Issue queue, key FIFO, drain write FIFO.
+   * - ``tcms_fifo_ram``
+     - ``T``, ``Depth``, ``UseTiles``
+     - Up to two pushes and one pop per cycle, one head and the valid bits of the first two entries, registered count and free count. Two banks of ``tcms_ram_1r1w_wide`` and a two-entry head buffer. ``Depth`` is a power of two of at least 4. Report FIFO.
    * - ``tcms_skid``
      - ``T``
-     - Valid-ready skid buffer with an output and a skid register. The intake.
+     - Valid-ready skid buffer with an output and a skid register, each behind its own clock gate. The intake.
+   * - ``tcms_clock_gate``
+     - none
+     - Integrated clock gate of the platform (``ICGx1_ASAP7_75t_R``), with ``test_en_i`` for scan. Queue storage.
    * - ``tcms_sync``
      - ``Width``, ``ResetValue``
      - Two-flop synchronizer with asynchronous reset. The epoch tick.
    * - ``tcms_ram_1r1w``
      - ``Depth``
      - One read and one write port of 64-bit pair words with a half mask, a clear port (``clr_i``, ``clr_addr_i``) and the write buffer. Tiles or flops as described above. Every bank copy.
+   * - ``tcms_ram_1r1w_wide``
+     - ``Width``, ``Depth``, ``UseTiles``
+     - One read port with a held output and one write port of whole words. Tiles of 128 x 64 side by side for the width and stacked for the depth, or gated flops. The report FIFO.
    * - ``tcms_assert.svh``
      - none
      - ``TCMS_ASSERT``, ``TCMS_ASSUME``, ``TCMS_COVER``, ``TCMS_ASSERT_KNOWN`` on ``clk_i`` and ``rst_ni``, the ``_CLK`` forms for other clocks, and ``TCMS_ASSERT_INIT`` for elaboration checks. They compile to nothing when ``SYNTHESIS`` or ``FORMAL`` is defined.
@@ -519,6 +605,6 @@ The parameters must keep to the rules that the RTL and its elaboration checks as
 * One or two lanes, and at most four rows.
 * ``RowCounters`` equals ``BanksPerRow`` times ``BankWords``, and all three are powers of two.
 * ``BanksPerRow`` is a multiple of four, and ``BurstBeats`` is a power of two and a multiple of twice the number of bank groups.
-* ``IssueQueueDepth``, ``KeyFifoDepth`` and ``ReportFifoDepth`` are powers of two of at least 2, and ``FilterEntries`` is at least twice the number of slots.
+* ``IssueQueueDepth`` is a power of two of at least 2 and ``ReportFifoDepth`` one of at least 4. ``KeyFifoDepth`` is a power of two of at least ``IssueQueueDepth + 8 * NumSlots`` (see Key FIFO depth). ``FilterEntries`` is at least twice the number of slots.
 * ``ClearWords`` is 128 when the bank copies use tiles, and at least ``BankWords / 2`` when they use flops.
 * ``KeyWidth`` is at most 128.
