@@ -36,7 +36,6 @@ module tcms_ram_1r1w_wide #(
 
     row_sel_t                     read_row;
     row_sel_t                     write_row;
-    row_sel_t                     read_row_q;
     logic     [TileAddrWidth-1:0] read_word_addr;
     logic     [TileAddrWidth-1:0] write_word_addr;
     padded_t                      write_data;
@@ -56,15 +55,6 @@ module tcms_ram_1r1w_wide #(
     end
 
     assign write_data = padded_t'(wdata_i);
-
-    // Remember the tile row of the last read
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_row_q <= '0;
-      end else if (re_i) begin
-        read_row_q <= read_row;
-      end
-    end
 
     // Macro tiles, one row of columns per 128 words
     for (genvar r = 0; r < TileRows; r++) begin : g_row
@@ -91,6 +81,16 @@ module tcms_ram_1r1w_wide #(
 
     // Select the tile row read last and drop the padding
     if (TileRows > 1) begin : g_row_mux
+      row_sel_t read_row_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_row_q <= '0;
+        end else if (re_i) begin
+          read_row_q <= read_row;
+        end
+      end
+
       assign rdata_o = word_t'(row_rdata[read_row_q]);
     end else begin : g_row_direct
       assign rdata_o = word_t'(row_rdata[0]);
