@@ -411,7 +411,7 @@ The entries alternate between two banks by the low bit of their position, so the
 * A push goes straight into the buffer when the RAM holds no older entry and the buffer has room at the end of the cycle. Otherwise it is written to its bank.
 * The oldest RAM entry is read when the buffer will hold at most one entry at the end of the cycle. The word lands on the tile output one cycle later and is written into the buffer in that cycle, ahead of any push.
 
-These two rules keep the oldest entry in the buffer whenever the FIFO is not empty (``HeadInBuffer_A``), so a report is valid on ``m_axis`` one cycle after its push and the stream can take one report per cycle, exactly as with a flop FIFO. A bank word is never read and written on one edge, because that would need 32 entries in the RAM while a read is landing. The tiles are enabled only while reports pass through the RAM, so they add no enable in an idle block. In the top-level testbench their reads and writes count toward the idle rule, but not toward the write enables per update, which count counter writes only.
+These two rules keep the oldest entry in the buffer whenever the FIFO is not empty (``HeadInBuffer_A``), so a report is valid on ``m_axis`` one cycle after its push and the stream can take one report per cycle, exactly as with a flop FIFO. A bank word is never read and written on one edge, because that would need 32 entries in the RAM while a read is landing. The tiles are enabled only while reports pass through the RAM, so they add no enable in an idle block. Note that reports held back by a low ``m_axis_tready_i`` still read the tiles and write the buffer when they leave, even if that is more than 32 cycles after the last acceptance. In the top-level testbench their reads and writes count toward the idle rule, but not toward the write enables per update, which count counter writes only.
 
 The same module is used in the formal build, where the 8 x 192-bit report FIFO stays in flops below the limit (``UseTiles`` is 0).
 
