@@ -516,7 +516,7 @@ The testbench measures these figures exactly as defined here. Every SRAM access 
      - RAM wrapper write enables that write a nonzero value into a written half (only the drain and the clear write zeros), counted from reset until the drain that follows the workload has ended, divided by the updates accepted in that one epoch
      - Large at most 2.0 on the Zipf workload
    * - Idle
-     - From 32 cycles after the later of the last acceptance and the last drain write response, with no swap requested, no RAM wrapper enable (read, write or clear) and no ``tcms_pipe_reg`` enable in any cycle
+     - From 32 cycles after the latest of the last acceptance, the last report transfer and the last drain write response, with no swap requested, no RAM wrapper enable (read, write or clear) and no ``tcms_pipe_reg`` enable in any cycle
      - Holds, also after a timer swap while idle
    * - Drain cycles
      - From the first ``m_axi_awvalid_o`` of a drain to the handshake of its last write response, with 200 ns response latency and no backpressure
