@@ -32,12 +32,14 @@ SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2)
 # Synthesis lint: refuses latches, loops, and undriven or multiply driven nets
 MACRO_MODELS := rtl/model/fakeregfile_128x64.sv
 MACRO_MODULES := fakeregfile_128x64
-# The clock-gate wrapper maps to this cell; lint reads its model as trusted
+# The clock-gate wrapper maps to this cell. Lint reads its model as trusted and
+# keeps the cell a black box, so its latch is the one latch allowed. The cell is
+# not named by --gate, because --no-latches refuses every gate so named.
 CLOCK_GATE_CELL := ICGx1_ASAP7_75t_R
 CLOCK_GATE_MODEL := rtl/model/ICGx1_ASAP7_75t_R.sv
 SYNTH_LINT = $(SYNTH) lint --top $(2) --rules chip --no-latches \
   $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_MODULES)) \
-  $(if $(CLOCK_GATE_MODULE),--ours $(CLOCK_GATE_MODEL) --gate $(CLOCK_GATE_CELL)) -f $(1)
+  $(if $(CLOCK_GATE_MODULE),--ours $(CLOCK_GATE_MODEL) --blackbox $(CLOCK_GATE_CELL)) -f $(1)
 
 # Router and equivalence checker
 PNR ?= laypnr
