@@ -96,14 +96,23 @@ module tcms_bank
     return data;
   endfunction
 
-  // Cache data ways
+  // Cache data ways, each on its own gated clock
   for (genvar w = 0; w < CacheWays; w++) begin : g_way
+    logic way_clk;
+
     assign way_en[w] = way_write_i && way_write_way_i == way_t'(w);
+
+    tcms_clock_gate u_way_gate (
+        .clk_i    (clk_i),
+        .en_i     (way_en[w]),
+        .test_en_i(1'b0),
+        .clk_o    (way_clk)
+    );
 
     tcms_pipe_reg #(
         .T(counter_t)
     ) u_way (
-        .clk_i(clk_i),
+        .clk_i(way_clk),
         .en_i (way_en[w]),
         .d_i  (way_write_data_i),
         .q_o  (way_q[w])

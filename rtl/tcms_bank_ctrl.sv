@@ -46,6 +46,8 @@ module tcms_bank_ctrl
 
   logic                                                 shadow_copy;
 
+  logic       [     NumSlots-1:0]                       r2_en;
+  logic       [     NumSlots-1:0]                       r2_clk;
   issue_t     [     NumSlots-1:0]                       r2_issue;
   logic       [     NumSlots-1:0]                       r2_valid_q;
   logic       [     NumSlots-1:0]                       r2_marker_q;
@@ -53,6 +55,8 @@ module tcms_bank_ctrl
   issue_t     [     NumSlots-1:0]                       a_issue;
   logic       [     NumSlots-1:0]                       a_valid_q;
   logic       [     NumSlots-1:0]                       a_marker_q;
+  logic       [     NumSlots-1:0]                       a_en;
+  logic       [     NumSlots-1:0]                       a_clk;
 
   counter_t   [      NumRows-1:0][BanksPerRow-1:0]      bank_value;
   counter_t   [      NumRows-1:0][BanksPerRow-1:0]      bank_way_data;
@@ -98,6 +102,8 @@ module tcms_bank_ctrl
 
   // Register the issue record into R2
   for (genvar s = 0; s < NumSlots; s++) begin : g_r2
+    assign r2_en[s] = issue_i[s].valid || issue_i[s].marker;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         r2_valid_q[s]  <= 1'b0;
@@ -108,11 +114,18 @@ module tcms_bank_ctrl
       end
     end
 
+    tcms_clock_gate u_r2_gate (
+        .clk_i    (clk_i),
+        .en_i     (r2_en[s]),
+        .test_en_i(1'b0),
+        .clk_o    (r2_clk[s])
+    );
+
     tcms_pipe_reg #(
         .T(issue_t)
     ) u_issue (
-        .clk_i(clk_i),
-        .en_i (issue_i[s].valid || issue_i[s].marker),
+        .clk_i(r2_clk[s]),
+        .en_i (r2_en[s]),
         .d_i  (issue_i[s]),
         .q_o  (r2_issue[s])
     );
@@ -275,11 +288,20 @@ module tcms_bank_ctrl
       end
     end
 
+    assign a_en[s] = r2_valid_q[s] || r2_marker_q[s];
+
+    tcms_clock_gate u_a_gate (
+        .clk_i    (clk_i),
+        .en_i     (a_en[s]),
+        .test_en_i(1'b0),
+        .clk_o    (a_clk[s])
+    );
+
     tcms_pipe_reg #(
         .T(issue_t)
     ) u_a_issue (
-        .clk_i(clk_i),
-        .en_i (r2_valid_q[s] || r2_marker_q[s]),
+        .clk_i(a_clk[s]),
+        .en_i (a_en[s]),
         .d_i  (r2_issue[s]),
         .q_o  (a_issue[s])
     );
@@ -287,7 +309,7 @@ module tcms_bank_ctrl
     tcms_pipe_reg #(
         .T(read_t)
     ) u_a_read (
-        .clk_i(clk_i),
+        .clk_i(a_clk[s]),
         .en_i (r2_valid_q[s]),
         .d_i  (r2_read[s]),
         .q_o  (a_read_o[s])

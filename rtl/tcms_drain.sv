@@ -266,13 +266,22 @@ module tcms_drain
 
   // Keep the second beats until their turn
   for (genvar g = 0; g < BankGroups; g++) begin : g_hold
+    logic hold_clk;
+
     assign hold_en[g] = read_valid_q && (read_step_q.kind == BeatRead)
                       && (read_step_q.group == group_t'(g));
+
+    tcms_clock_gate u_hold_gate (
+        .clk_i    (clk_i),
+        .en_i     (hold_en[g]),
+        .test_en_i(1'b0),
+        .clk_o    (hold_clk)
+    );
 
     tcms_pipe_reg #(
         .T(beat_data_t)
     ) u_hold (
-        .clk_i(clk_i),
+        .clk_i(hold_clk),
         .en_i (hold_en[g]),
         .d_i  (read_second),
         .q_o  (hold_q[g])

@@ -98,6 +98,11 @@ module tcms_hash
   tuple_t                     seed_term_q;
   tuple_t                     seed_term_reset;
   logic                       seed_load;
+  logic                       s1_en;
+  logic                       s1_clk;
+  logic                       s2_en;
+  logic                       s2_clk;
+  logic                       seed_clk;
 
   for (genvar row = 0; row < NumRows; row++) begin : g_row
     localparam key_matrix_t KeyMatrix = key_matrix(RowPoly[row]);
@@ -128,11 +133,20 @@ module tcms_hash
     end
   end
 
+  assign s1_en = |beat_i.valid;
+
+  tcms_clock_gate u_s1_gate (
+      .clk_i    (clk_i),
+      .en_i     (s1_en),
+      .test_en_i(1'b0),
+      .clk_o    (s1_clk)
+  );
+
   tcms_pipe_reg #(
       .T(term_beat_t)
   ) u_s1_beat (
-      .clk_i(clk_i),
-      .en_i (|beat_i.valid),
+      .clk_i(s1_clk),
+      .en_i (s1_en),
       .d_i  (s1_beat_d),
       .q_o  (s1_beat_q)
   );
@@ -141,7 +155,14 @@ module tcms_hash
   // load. Updates ahead of the marker have left stage 1 by then.
   assign seed_load = s1_marker_q || cfg_load_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  tcms_clock_gate u_seed_gate (
+      .clk_i    (clk_i),
+      .en_i     (seed_load),
+      .test_en_i(1'b0),
+      .clk_o    (seed_clk)
+  );
+
+  always_ff @(posedge seed_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_term_q <= seed_term_reset;
     end else if (seed_load) begin
@@ -169,11 +190,20 @@ module tcms_hash
     end
   end
 
+  assign s2_en = |s1_valid_q;
+
+  tcms_clock_gate u_s2_gate (
+      .clk_i    (clk_i),
+      .en_i     (s2_en),
+      .test_en_i(1'b0),
+      .clk_o    (s2_clk)
+  );
+
   tcms_pipe_reg #(
       .T(index_beat_t)
   ) u_s2_beat (
-      .clk_i(clk_i),
-      .en_i (|s1_valid_q),
+      .clk_i(s2_clk),
+      .en_i (s2_en),
       .d_i  (s2_beat_d),
       .q_o  (s2_beat_q)
   );

@@ -91,6 +91,8 @@ module tcms_reporter
   logic         [NumSlots-1:0] lookup_candidate_q;
   logic                        lookup_marker_q;
   lookup_t                     lookup_q;
+  logic                        lookup_en;
+  logic                        lookup_clk;
   decide_t                     lookup_result;
 
   // Decide stage
@@ -98,6 +100,8 @@ module tcms_reporter
   logic         [NumSlots-1:0] decide_candidate_q;
   logic                        decide_marker_q;
   decide_t                     decide_q;
+  logic                        decide_en;
+  logic                        decide_clk;
   logic         [NumSlots-1:0] report;
   logic         [NumSlots-1:0] evict;
   entry_t       [NumSlots-1:0] write_entry;
@@ -186,11 +190,20 @@ module tcms_reporter
     end
   end
 
+  assign lookup_en = |in_candidate;
+
+  tcms_clock_gate u_lookup_gate (
+      .clk_i    (clk_i),
+      .en_i     (lookup_en),
+      .test_en_i(1'b0),
+      .clk_o    (lookup_clk)
+  );
+
   tcms_pipe_reg #(
       .T(lookup_t)
   ) u_lookup_reg (
-      .clk_i(clk_i),
-      .en_i (|in_candidate),
+      .clk_i(lookup_clk),
+      .en_i (lookup_en),
       .d_i  (in_lookup),
       .q_o  (lookup_q)
   );
@@ -228,11 +241,20 @@ module tcms_reporter
     end
   end
 
+  assign decide_en = |lookup_candidate_q;
+
+  tcms_clock_gate u_decide_gate (
+      .clk_i    (clk_i),
+      .en_i     (decide_en),
+      .test_en_i(1'b0),
+      .clk_o    (decide_clk)
+  );
+
   tcms_pipe_reg #(
       .T(decide_t)
   ) u_decide_reg (
-      .clk_i(clk_i),
-      .en_i (|lookup_candidate_q),
+      .clk_i(decide_clk),
+      .en_i (decide_en),
       .d_i  (lookup_result),
       .q_o  (decide_q)
   );
@@ -287,10 +309,19 @@ module tcms_reporter
   end
 
   for (genvar entry = 0; entry < FilterEntries; entry++) begin : g_entry
+    logic key_clk;
+
+    tcms_clock_gate u_key_gate (
+        .clk_i    (clk_i),
+        .en_i     (filter_write[entry]),
+        .test_en_i(1'b0),
+        .clk_o    (key_clk)
+    );
+
     tcms_pipe_reg #(
         .T(key_t)
     ) u_key_reg (
-        .clk_i(clk_i),
+        .clk_i(key_clk),
         .en_i (filter_write[entry]),
         .d_i  (filter_key_d[entry]),
         .q_o  (filter_key_q[entry])

@@ -53,6 +53,8 @@ module tcms_sb_issue
   group_weight_t [   NumSlots-1:0]                prefix;
 
   issue_t        [   NumSlots-1:0]                issue_d;
+  logic          [   NumSlots-1:0]                issue_en;
+  logic          [   NumSlots-1:0]                issue_clk;
   issue_t        [   NumSlots-1:0]                issue_data_q;
   logic          [   NumSlots-1:0]                issue_valid_q;
   logic                                           issue_marker_q;
@@ -245,11 +247,20 @@ module tcms_sb_issue
       end
     end
 
+    assign issue_en[c] = go[c] || (c == 0 && marker_go);
+
+    tcms_clock_gate u_issue_gate (
+        .clk_i    (clk_i),
+        .en_i     (issue_en[c]),
+        .test_en_i(1'b0),
+        .clk_o    (issue_clk[c])
+    );
+
     tcms_pipe_reg #(
         .T(issue_t)
     ) u_issue (
-        .clk_i(clk_i),
-        .en_i (go[c] || (c == 0 && marker_go)),
+        .clk_i(issue_clk[c]),
+        .en_i (issue_en[c]),
         .d_i  (issue_d[c]),
         .q_o  (issue_data_q[c])
     );
@@ -295,10 +306,19 @@ module tcms_sb_issue
 
   for (genvar d = 0; d < FarDepth; d++) begin : g_sum_stage
     for (genvar s = 0; s < NumSlots; s++) begin : g_sum_slot
+      logic sum_clk;
+
+      tcms_clock_gate u_sum_gate (
+          .clk_i    (clk_i),
+          .en_i     (sum_en[d][s]),
+          .test_en_i(1'b0),
+          .clk_o    (sum_clk)
+      );
+
       tcms_pipe_reg #(
           .T(group_weight_t)
       ) u_sum (
-          .clk_i(clk_i),
+          .clk_i(sum_clk),
           .en_i (sum_en[d][s]),
           .d_i  (sum_d[d][s]),
           .q_o  (sum_q[d][s])
@@ -325,10 +345,19 @@ module tcms_sb_issue
     end
 
     for (genvar d = 1; d < RecordDepth; d++) begin : g_stage
+      logic record_clk;
+
+      tcms_clock_gate u_record_gate (
+          .clk_i    (clk_i),
+          .en_i     (flags_q[d-1][s].writer),
+          .test_en_i(1'b0),
+          .clk_o    (record_clk)
+      );
+
       tcms_pipe_reg #(
           .T(record_t)
       ) u_record (
-          .clk_i(clk_i),
+          .clk_i(record_clk),
           .en_i (flags_q[d-1][s].writer),
           .d_i  (record_o[d-1][s]),
           .q_o  (record_later[d-1][s])

@@ -275,10 +275,19 @@ module tcms_sb_match
   end
 
   for (genvar p = 0; p < NumSlots; p++) begin : g_reg
+    logic match_clk;
+
+    tcms_clock_gate u_match_gate (
+        .clk_i    (clk_i),
+        .en_i     (match_valid_d[p]),
+        .test_en_i(1'b0),
+        .clk_o    (match_clk)
+    );
+
     tcms_pipe_reg #(
         .T(match_t)
     ) u_match (
-        .clk_i(clk_i),
+        .clk_i(match_clk),
         .en_i (match_valid_d[p]),
         .d_i  (match_d[p]),
         .q_o  (match_o[p])

@@ -32,6 +32,7 @@ module tcms_sb_tags
   typedef logic [NumRows-1:0][BanksPerRow-1:0][CacheWays-1:0] line_bits_t;
   typedef word_t [NumRows-1:0][BanksPerRow-1:0][CacheWays-1:0] line_words_t;
   typedef age_t [NumRows-1:0][BanksPerRow-1:0] set_ages_t;
+  typedef logic [NumRows-1:0][BanksPerRow-1:0] set_bits_t;
 
   // A set bit of the age vector marks the lower-numbered way of its pair
   // as the less recently used one.
@@ -46,6 +47,7 @@ module tcms_sb_tags
   line_bits_t  copy_d;
   line_words_t word_q;
   line_words_t word_d;
+  set_bits_t   word_en;
   set_ages_t   age_q;
   set_ages_t   age_d;
 
@@ -185,14 +187,47 @@ module tcms_sb_tags
       valid_q <= '0;
       dirty_q <= '0;
       copy_q  <= '0;
-      word_q  <= '0;
       age_q   <= {(NumRows * BanksPerRow) {AgeReset}};
     end else begin
       valid_q <= valid_d;
       dirty_q <= dirty_d;
       copy_q  <= copy_d;
-      word_q  <= word_d;
       age_q   <= age_d;
+    end
+  end
+
+  // Clock the tag words of a set only when an issue allocates in it
+  for (genvar r = 0; r < NumRows; r++) begin : g_word_row
+    for (genvar b = 0; b < BanksPerRow; b++) begin : g_word_set
+      logic word_clk;
+      word_t [CacheWays-1:0] set_word_q;
+
+      always_comb begin
+        word_en[r][b] = 1'b0;
+        for (int s = 0; s < NumSlots; s++) begin
+          word_en[r][b] |= writer_i[s] && slot_rows_i[s].alloc[r]
+                           && slot_rows_i[s].tuple[r][BankWidth-1:0] == bank_t'(b);
+        end
+      end
+
+      tcms_clock_gate u_word_gate (
+          .clk_i    (clk_i),
+          .en_i     (word_en[r][b]),
+          .test_en_i(1'b0),
+          .clk_o    (word_clk)
+      );
+
+      always_ff @(posedge word_clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          set_word_q <= '0;
+        end else if (word_en[r][b]) begin
+          set_word_q <= word_d[r][b];
+        end
+      end
+
+      assign word_q[r][b] = set_word_q;
+
+      `TCMS_ASSERT(WordUnderEnable_A, word_d[r][b] != word_q[r][b] |-> word_en[r][b])
     end
   end
 

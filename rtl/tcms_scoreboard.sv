@@ -178,10 +178,19 @@ module tcms_scoreboard
   end
 
   for (genvar p = 0; p < WindowDepth; p++) begin : g_window
+    logic entry_clk;
+
+    tcms_clock_gate u_entry_gate (
+        .clk_i    (clk_i),
+        .en_i     (window_en[p]),
+        .test_en_i(1'b0),
+        .clk_o    (entry_clk)
+    );
+
     tcms_pipe_reg #(
         .T(iq_entry_t)
     ) u_entry (
-        .clk_i(clk_i),
+        .clk_i(entry_clk),
         .en_i (window_en[p]),
         .d_i  (window_d[p]),
         .q_o  (window_q[p])
@@ -190,7 +199,7 @@ module tcms_scoreboard
     tcms_pipe_reg #(
         .T(tuple_banks_t)
     ) u_bank (
-        .clk_i(clk_i),
+        .clk_i(entry_clk),
         .en_i (window_en[p]),
         .d_i  (window_bank_d[p]),
         .q_o  (window_bank_q[p])

@@ -46,6 +46,8 @@ module tcms_update
 
   // Stage B
   b_stage_t      [NumSlots-1:0]              b_stage;
+  logic          [NumSlots-1:0]              b_en;
+  logic          [NumSlots-1:0]              b_clk;
   logic          [NumSlots-1:0]              b_valid_q;
   logic          [NumSlots-1:0]              b_marker_q;
   counter_t      [NumSlots-1:0]              b_target_min;
@@ -57,11 +59,16 @@ module tcms_update
 
   // Stage C and history
   commit_t       [NumSlots-1:0]              c_commit;
+  logic          [NumSlots-1:0]              c_en;
+  logic          [NumSlots-1:0]              c_clk;
   logic          [NumSlots-1:0]              c_valid_q;
   logic          [NumSlots-1:0]              c_marker_q;
   counter_t      [NumSlots-1:0]              c_min;
   history_t      [NumSlots-1:0]              c_history;
   history_t      [NumSlots-1:0]              h1_history;
+  logic          [NumSlots-1:0]              h1_en;
+  logic          [NumSlots-1:0]              h1_clk;
+  logic          [NumSlots-1:0]              h2_clk;
   counter_t      [NumSlots-1:0]              h1_min;
   logic          [NumSlots-1:0]              h1_valid_q;
   history_t      [NumSlots-1:0]              h2_history;
@@ -168,11 +175,20 @@ module tcms_update
       end
     end
 
+    assign b_en[s] = a_issue_i[s].valid || a_issue_i[s].marker;
+
+    tcms_clock_gate u_b_gate (
+        .clk_i    (clk_i),
+        .en_i     (b_en[s]),
+        .test_en_i(1'b0),
+        .clk_o    (b_clk[s])
+    );
+
     tcms_pipe_reg #(
         .T(b_stage_t)
     ) u_b_stage (
-        .clk_i(clk_i),
-        .en_i (a_issue_i[s].valid || a_issue_i[s].marker),
+        .clk_i(b_clk[s]),
+        .en_i (b_en[s]),
         .d_i  (a_stage[s]),
         .q_o  (b_stage[s])
     );
@@ -232,11 +248,20 @@ module tcms_update
       end
     end
 
+    assign c_en[s] = b_valid_q[s] || b_marker_q[s];
+
+    tcms_clock_gate u_c_gate (
+        .clk_i    (clk_i),
+        .en_i     (c_en[s]),
+        .test_en_i(1'b0),
+        .clk_o    (c_clk[s])
+    );
+
     tcms_pipe_reg #(
         .T(commit_t)
     ) u_c_commit (
-        .clk_i(clk_i),
-        .en_i (b_valid_q[s] || b_marker_q[s]),
+        .clk_i(c_clk[s]),
+        .en_i (c_en[s]),
         .d_i  (b_commit[s]),
         .q_o  (c_commit[s])
     );
@@ -244,7 +269,7 @@ module tcms_update
     tcms_pipe_reg #(
         .T(counter_t)
     ) u_c_min (
-        .clk_i(clk_i),
+        .clk_i(c_clk[s]),
         .en_i (b_valid_q[s] && !b_stage[s].issue.fold),
         .d_i  (b_stage[s].min),
         .q_o  (c_min[s])
@@ -269,11 +294,20 @@ module tcms_update
       end
     end
 
+    assign h1_en[s] = c_valid_q[s] && !c_commit[s].fold;
+
+    tcms_clock_gate u_h1_gate (
+        .clk_i    (clk_i),
+        .en_i     (h1_en[s]),
+        .test_en_i(1'b0),
+        .clk_o    (h1_clk[s])
+    );
+
     tcms_pipe_reg #(
         .T(history_t)
     ) u_h1_history (
-        .clk_i(clk_i),
-        .en_i (c_valid_q[s] && !c_commit[s].fold),
+        .clk_i(h1_clk[s]),
+        .en_i (h1_en[s]),
         .d_i  (c_history[s]),
         .q_o  (h1_history[s])
     );
@@ -281,16 +315,23 @@ module tcms_update
     tcms_pipe_reg #(
         .T(counter_t)
     ) u_h1_min (
-        .clk_i(clk_i),
-        .en_i (c_valid_q[s] && !c_commit[s].fold),
+        .clk_i(h1_clk[s]),
+        .en_i (h1_en[s]),
         .d_i  (c_min[s]),
         .q_o  (h1_min[s])
+    );
+
+    tcms_clock_gate u_h2_gate (
+        .clk_i    (clk_i),
+        .en_i     (h1_valid_q[s]),
+        .test_en_i(1'b0),
+        .clk_o    (h2_clk[s])
     );
 
     tcms_pipe_reg #(
         .T(history_t)
     ) u_h2_history (
-        .clk_i(clk_i),
+        .clk_i(h2_clk[s]),
         .en_i (h1_valid_q[s]),
         .d_i  (h1_history[s]),
         .q_o  (h2_history[s])
