@@ -44,3 +44,7 @@ report_tns
 report_checks -path_count 400 -format end
 report_checks -path_count 3
 write_verilog $outdir/${top}_$build.v
+
+# Worst enables of the instantiated clock gates (clock-gating setup check)
+puts "Clock gates: [llength [get_cells -hierarchical *u_icg]]"
+report_checks -to [get_pins -hierarchical *u_icg/ENA] -path_count 5 -format end
