@@ -222,6 +222,12 @@ module tb_tcms_top;
       .en_i (en_i)
   );
 
+  // Count clock-gate enables on the free-running clock
+  bind tcms_clock_gate tcms_gate_enable_probe u_gate_probe (
+      .clk_i(clk_i),
+      .en_i (en_i)
+  );
+
   // Port rules of the report stream and the drain master
   DrainAwStable :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid)
@@ -2210,19 +2216,23 @@ module tb_tcms_top;
         tcms_enable_probe_pkg::ram_clears + tcms_enable_probe_pkg::pipe_enables;
   endfunction
 
-  // No RAM or pipeline enable in a window that starts 32 cycles after activity
+  // No RAM, pipeline or clock-gate enable in a window that starts 32 cycles after activity
   task automatic idle_window(int unsigned length, string label);
     longint unsigned quiet_from;
     longint unsigned enables_start;
     longint unsigned enables_end;
+    longint unsigned gates_start;
+    longint unsigned gates_end;
     quiet_from = (last_accept_cycle > drain_last_b_cycle) ? last_accept_cycle : drain_last_b_cycle;
     quiet_from += IdleAfterCycles;
     while (now() < quiet_from) @(posedge clk);
     @(negedge clk);
     enables_start = enable_total();
+    gates_start   = tcms_enable_probe_pkg::gate_enables;
     cycles(length);
     @(negedge clk);
     enables_end = enable_total();
+    gates_end   = tcms_enable_probe_pkg::gate_enables;
     note($sformatf(
          "FIGURE idle %s: %0d enables in %0d cycles from %0d cycles after the last activity, limit 0",
          label,
@@ -2230,8 +2240,18 @@ module tb_tcms_top;
          length,
          IdleAfterCycles
          ));
+    note($sformatf(
+         "FIGURE idle %s: %0d clock-gate enables over %0d gates in %0d cycles, limit 0",
+         label,
+         gates_end - gates_start,
+         tcms_enable_probe_pkg::gate_probes,
+         length
+         ));
     if (enables_end != enables_start)
       fail($sformatf("idle %s: %0d enables", label, enables_end - enables_start));
+    if (tcms_enable_probe_pkg::gate_probes == 0) fail("no clock-gate probe is bound");
+    if (gates_end != gates_start)
+      fail($sformatf("idle %s: %0d clock-gate enables", label, gates_end - gates_start));
   endtask
 
   task automatic test_idle();

@@ -1,4 +1,5 @@
-// Enable counters bound into the RAM wrapper and the pipeline register
+// Enable counters bound into the RAM wrapper, the pipeline register and the
+// clock gate
 
 package tcms_enable_probe_pkg;
   longint unsigned ram_reads = 0;
@@ -6,6 +7,8 @@ package tcms_enable_probe_pkg;
   longint unsigned ram_nonzero_writes = 0;
   longint unsigned ram_clears = 0;
   longint unsigned pipe_enables = 0;
+  longint unsigned gate_enables = 0;
+  int unsigned gate_probes = 0;
 endpackage
 
 module tcms_ram_enable_probe (
@@ -38,6 +41,21 @@ module tcms_pipe_enable_probe (
 
   always @(posedge clk_i) begin
     if (en_i === 1'b1) tcms_enable_probe_pkg::pipe_enables++;
+  end
+
+endmodule
+
+module tcms_gate_enable_probe (
+    input logic clk_i,
+    input logic en_i
+);
+
+  // Count the gates bound, so a test can tell that the probe is in place
+  initial tcms_enable_probe_pkg::gate_probes++;
+
+  // Sample the enable on the free-running clock, where the gate's latch sees it
+  always @(posedge clk_i) begin
+    if (en_i !== 1'b0) tcms_enable_probe_pkg::gate_enables++;
   end
 
 endmodule
