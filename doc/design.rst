@@ -436,7 +436,7 @@ The RAM tiles have no reset. After reset ``tcms_bank_ctrl`` sweeps one tile word
 Low power
 =========
 
-The RTL instantiates no clock gates. It saves power with enables:
+The RTL saves power with enables, and the wide register groups also run on gated clocks:
 
 * Every datapath register is a ``tcms_pipe_reg`` whose ``en_i`` is high only for valid data.
 * A cache hit reads a way register and a forwarded row reads nothing, so the RAM is read only by misses without a forward and by the drain.
@@ -444,10 +444,72 @@ The RTL instantiates no clock gates. It saves power with enables:
 * The drain reads each tile word once and skips untouched regions.
 * Every RAM wrapper enable and ``tcms_pipe_reg`` enable is qualified by valid data, so none is raised once no update, swap or drain is left in the block. The epoch timer and the register counters are control registers and keep running. ``STATUS.IDLE`` reports this state, and it is formed in ``tcms_top``.
 
+Clock gating
+------------
+
+Each wide register group is clocked through its own ``tcms_clock_gate``, which contains the ASAP7 integrated clock gate ``ICGx1_ASAP7_75t_R``. Its latch follows the enable while the clock is low and holds it while the clock is high, and the clock passes only while the held enable is high. Narrow control registers (valid and marker bits, counts, pointers, the tag valid, dirty, copy and age bits) stay on ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 12 38
+
+   * - Module
+     - Gated registers
+     - Gates, large build
+     - Gate enable
+   * - ``tcms_bank``
+     - Each cache data way (``u_way``)
+     - 256
+     - The way's own write enable at C
+   * - ``tcms_bank_ctrl``
+     - R2 issue record (``u_issue``), and A issue record and read values (``u_a_issue``, ``u_a_read``), per slot
+     - 4
+     - Valid or marker entering the stage
+   * - ``tcms_scoreboard``
+     - Each window entry with its bank decode (``u_entry``, ``u_bank``)
+     - 6
+     - ``window_en`` of the entry
+   * - ``tcms_sb_tags``
+     - Tag words of all ways of one set
+     - 64
+     - An issuing writer allocates in that set
+   * - ``tcms_sb_match``
+     - Match result per candidate (``u_match``)
+     - 2
+     - ``match_valid_d`` of the candidate
+   * - ``tcms_sb_issue``
+     - Issue record per slot (``u_issue``), each group sum (``u_sum``) and each in-flight record (``u_record``)
+     - 14
+     - Issue or marker of the slot, ``sum_en``, and the writer flag of the record ahead
+   * - ``tcms_update``
+     - B (``u_b_stage``), C (``u_c_commit``, ``u_c_min``), H1 (``u_h1_history``, ``u_h1_min``) and H2 (``u_h2_history``), per slot
+     - 8
+     - Valid or marker into B and C, a committed update that is not a fold into H1, and H1 valid into H2
+   * - ``tcms_hash``
+     - Stage 1 and stage 2 beats, and the seed terms
+     - 3
+     - Any valid lane entering the stage, and the seed load
+   * - ``tcms_reporter``
+     - Each filter key (``u_key_reg``), and the lookup and decide records
+     - 66
+     - The entry's write, and any candidate entering the stage
+   * - ``tcms_drain``
+     - The second-beat buffer of each bank group (``u_hold``)
+     - 4
+     - The buffer's own load
+
+Every gated register keeps its own enable (``if (en) q <= d``), and the enable of its gate is that enable or the OR of the enables of the registers it clocks. A gate therefore removes only edges on which its registers would hold anyway, so the function of the design never depends on the gate. When you add a register to a gated group, OR its enable into the gate's enable.
+
+The test enable of every gate (``test_en_i``) is tied to 0, because the block has no scan chain.
+
+The gated clocks are formed from ``clk_i`` by continuous logic only, so a gated register samples the value that a register on ``clk_i`` held before the edge. The simulation model (``rtl/model/ICGx1_ASAP7_75t_R.sv``) is a latch and an AND. The formal proofs read ``formal/ICGx1_ASAP7_75t_R.sv`` instead, which passes the clock through. That is sound because the proof engine clocks every register in every step and every gated register still tests its own enable.
+
+Synthesis keeps the instantiated gates although the platform's list of cells not to use bars clock gates from its own mapping, and it times each gate's enable against the rising edge of ``clk_i`` (clock-gating setup check). ``top_idle`` checks that no gate enable is high from 32 cycles after the last activity, beside the RAM and register enables.
+
 Clocking and timing
 ===================
 
-The block has one clock, ``clk_i``, and every register and tile uses its rising edge. The only asynchronous input besides the reset is ``epoch_tick_i``, which enters through ``tcms_sync`` and is a false path in ``syn/constraints.sdc``. The constraints set a 2,500 ps period and 500 ps of input and output delay.
+The block has one clock, ``clk_i``, and every register and tile uses its rising edge, directly or through a clock gate. The only asynchronous input besides the reset is ``epoch_tick_i``, which enters through ``tcms_sync`` and is a false path in ``syn/constraints.sdc``. The constraints set a 2,500 ps period and 500 ps of input and output delay.
 
 A and B form the timing loop of the design. A dependent update forwards the C value of an older one into its own A, so A and B are the only stages between one update's result and the next dependent result. A register added inside A or B would lengthen the dependence distance, and the scoreboard would have to wait one more cycle on every partial dependence. Timing in this loop must therefore be fixed by restructuring the logic of A and B.
 
@@ -485,6 +547,9 @@ Shared wrappers
    * - Module
      - Parameters
      - Behaviour and users
+   * - ``tcms_clock_gate``
+     - none
+     - Clock gate with enable ``en_i`` and test enable ``test_en_i``, mapped to ``ICGx1_ASAP7_75t_R``. Every gated register group.
    * - ``tcms_pipe_reg``
      - ``T``
      - Register with enable ``en_i`` and no reset. Every datapath register, the cache ways, the filter keys and the FIFO entries.

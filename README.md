@@ -108,7 +108,7 @@ These are the open points as of this version, each with its reason.
 
 - Layout, equivalence and gate-level checks (`make pnr`) are not written and have not been run. Timing is therefore shown only by synthesis before layout, and the hold and fast-corner checks of a release are missing.
 - The SymbiYosys proofs of the core (`make formal`, `doc/formal.rst`) all pass but fall short of the depth aimed at: the proof that results equal the sequential model reaches depth 13 with free input, and the deeper proofs (depth 18, progress 30) allow only two updates and one marker. They run outside `make ci` because they take about 20 minutes, and their SVA versions are not yet bound into the core testbench.
-- No clock gates are instantiated or inferred. The ASAP7 platform's list of cells not to use excludes its clock-gate cells, so register enables remain multiplexers and idle registers still see the clock.
+- The clock gates of the wide register groups (design guide, section "Clock gating") are timed only by synthesis before layout. No clock tree has been built, so the insertion delay of the gated clocks and the hold check at each gate are not yet shown. Each gated register keeps its enable multiplexer as well, so gating saves clock power but no area.
 - Hash rows 2 and 3 (CRC-32K and CRC-32Q in the reflected form of the specification) are checked only against the project's own implementations, because no standard check values exist for those forms. Rows 0 and 1 are checked against zlib and the standard CRC-32C check value.
 - No test splits the four key-mask writes with a swap that comes without `CMD.APPLY`. `top_cfg_marker` checks `CMD.APPLY` around the marker only.
 - The registers and the epoch manager have no unit tests of their own. They are tested through the top-level tests only.
