@@ -220,8 +220,12 @@ module tcms_hash
   `TCMS_ASSERT(MarkerAlone_A, beat_i.marker |-> beat_i.valid == '0)
   `TCMS_ASSERT(LanesPacked_A, (beat_i.valid & (beat_i.valid + 1'b1)) == '0)
   `TCMS_ASSERT(NoLoadInFlight_A, cfg_load_i |-> !beat_i.marker && s1_valid_q == '0)
-  `TCMS_ASSERT(Latency_A, beat_o.marker == $past(beat_i.marker, HashLatency)
+  // Compare with the input only once reset has been high through both stages, because a reset
+  // of one cycle clears the stages but not the history that $past reads
+  `TCMS_ASSERT(Latency_A, $past(rst_ni) && $past(rst_ni, HashLatency)
+               |-> beat_o.marker == $past(beat_i.marker, HashLatency)
                && beat_o.valid == $past(beat_i.valid, HashLatency))
+  `TCMS_ASSERT_INIT(LatencyTwo_A, HashLatency == 2)
   `TCMS_ASSERT(OutKnown_A, |beat_o.valid |-> !$isunknown(beat_o.tuple))
 
 endmodule
