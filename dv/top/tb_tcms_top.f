@@ -1,4 +1,5 @@
 // Block-level testbench
++incdir+dv/top
 dv/model/tcms_ref_pkg.sv
 dv/model/tcms_ref_top_pkg.sv
 dv/top/tcms_top_tb_pkg.sv

@@ -2433,6 +2433,8 @@ module tb_tcms_top;
     note("hash self-check against zlib, the check values and the vector file done");
   endtask
 
+  `include "tb_tcms_top_stress.svh"
+
   // ------------------------------------------------------------------
   // Test selection and end checks
   // ------------------------------------------------------------------
@@ -2502,6 +2504,7 @@ module tb_tcms_top;
       "drain_cycles": test_drain_cycles();
       "swap_stall": test_swap_stall();
       "random_mix": test_random_mix();
+      "stress": test_stress();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (test_name != "hash") begin
