@@ -46,7 +46,11 @@
   int unsigned                   stress_copy_epoch;
   int unsigned                   stress_ops = 0;
   int unsigned                   stress_resets = 0;
-  int unsigned                   stress_held_requests = 0;
+  int unsigned                   stress_stall_sample = 0;
+  bit                            stress_verbose = 1'b0;
+  int unsigned                   stress_markers_prev = 0;
+  bit                            stress_marker_open = 1'b0;
+  longint unsigned               stress_marker_spread = 0;
 
   function automatic longint unsigned stress_timer_due();
     longint unsigned base;
@@ -63,6 +67,27 @@
   function automatic bit stress_timer_far();
     return !stress_timer_on || stress_timer_due() > now() + StressTimerGuard;
   endfunction
+
+  // A marker is placed at the first cycle with ready low once it is due. When
+  // ready stays low because the queues are full, the block may take it later
+  // in the same run of low cycles. The update order is the same either way,
+  // but requests, configuration writes and the timer restart would not be, so
+  // the run is tracked until ready rises again.
+  always @(negedge clk) begin
+    if (model != null) begin
+      if (markers_seen != stress_markers_prev) begin
+        stress_markers_prev = markers_seen;
+        stress_marker_open = 1'b1;
+        stress_marker_spread = 0;
+      end else if (stress_marker_open) begin
+        if (lane_ready === 1'b1 || !rst_n) begin
+          stress_marker_open = 1'b0;
+        end else begin
+          stress_marker_spread++;
+        end
+      end
+    end
+  end
 
   // ------------------------------------------------------------------
   // Stimulus values
@@ -295,6 +320,17 @@
     enabled = ctrl_enable();
     draw = stress_rng.below(100);
     stress_ops++;
+
+    // Only read while a marker may still wait at the intake
+    if (stress_marker_open) begin
+      if (draw < 50) stress_read_fixed();
+      else stress_read_moving();
+      return;
+    end
+    if (stress_verbose) begin
+      note($sformatf("action %0d: draw %0d, CTRL %b, swap busy %0d, watch %0d, held %0d, drain responses %0d",
+                     stress_ops, draw, ctrl_q, model.swap_busy, marker_watch, held_pending, drain_b));
+    end
     if (draw < 8) begin
       if (swaps_allowed && enabled && draw < stress_profile.swap_percent) begin
         apb_write(RegCmd, 32'(1 << CmdSwap));
@@ -357,6 +393,25 @@
     end
   endtask
 
+  // Let the lanes run dry around a timer request, so its marker is found
+  // exactly even when the marker that restarted the timer was not
+  task automatic stress_timer_quiet();
+    longint unsigned target;
+    longint unsigned limit;
+    stress_feed_on = 1'b0;
+    stress_release_sink();
+    target = stress_timer_due();
+    limit = now() + 400000;
+    note($sformatf("quiet for the timer request due at cycle %0d", target));
+    do begin
+      @(posedge clk);
+      if (now() > limit) begin
+        fail("stress: the marker before a timer request never settled");
+        break;
+      end
+    end while (stress_marker_open || now() < target + stress_marker_spread + 24);
+  endtask
+
   task automatic stress_release_sink();
     if (u_sink.hold) begin
       u_sink.hold = 1'b0;
@@ -370,6 +425,10 @@
     finish = now() + length;
     stress_feed_on = 1'b1;
     while (now() < finish) begin
+      if (stress_timer_on && stress_timer_due() < now() + 2500) begin
+        stress_timer_quiet();
+        stress_feed_on = 1'b1;
+      end
       cycles(8 + stress_rng.below(300));
       if (u_sink.hold && now() >= stress_hold_until) stress_release_sink();
       stress_register_op(swaps_allowed);
@@ -485,6 +544,44 @@
     check_counters();
   endtask
 
+  // Sample the stall count between edges, for reads while lanes wait
+  always @(negedge clk) begin
+    if (model != null) stress_stall_sample = model.reg_stall_cycles;
+  end
+
+  // Counters while updates wait at a disabled intake. STALL_CYCLES moves, so
+  // its read is compared with the count up to the cycle before its access phase.
+  task automatic stress_check_counters_waiting();
+    logic [31:0] data;
+    expect_reg(RegUpdates, model.reg_updates, "UPDATES");
+    expect_reg(RegReports, model.reg_reports, "REPORTS");
+    expect_reg(RegFilterEvictions, model.reg_evictions, "FILTER_EVICTIONS");
+    expect_reg(RegDrainErrors, model.reg_drain_errors, "DRAIN_ERRORS");
+    expect_reg(RegHeldSwaps, model.reg_held_swaps, "HELD_SWAPS");
+    expect_reg(RegEpoch, model.epoch, "EPOCH");
+    expect_reg(RegLastEpoch, last_epoch_q, "LAST_EPOCH");
+    expect_reg(RegIntStatus, 32'(int_status_q), "INT_STATUS");
+    apb_read(RegStallCycles, data);
+    tb_log::check_register(now(), "STALL_CYCLES", data, stress_stall_sample, '1);
+  endtask
+
+  // Registers after reset and the clear, before software writes any
+  task automatic stress_check_reset_values();
+    stress_check_counters_waiting();
+    expect_reg(RegCtrl, 0, "CTRL after reset");
+    expect_reg(RegIntEnable, 0, "INT_ENABLE after reset");
+    expect_reg(RegPeriod, PeriodMin, "PERIOD after reset");
+    expect_reg(RegThreshold, 0, "THRESHOLD after reset");
+    expect_reg(RegMode, 0, "MODE after reset");
+    for (int unsigned n = 0; n < 4; n++) begin
+      expect_reg(RegKeyMask0 + 12'(4 * n), 32'hFFFF_FFFF, "KEY_MASK after reset");
+      expect_reg(RegSeed0 + 12'(4 * n), 0, "SEED after reset");
+    end
+    expect_reg(RegDrainBaseLo, 0, "DRAIN_BASE_LO after reset");
+    expect_reg(RegDrainBaseHi, 0, "DRAIN_BASE_HI after reset");
+    expect_reg(RegStatus, 32'h40, "STATUS after reset and the clear", 32'h7F);
+  endtask
+
   // Reset under traffic or in mid-drain, with every port used in the first cycle after
   task automatic stress_reset(bit mid_drain);
     logic [31:0] data;
@@ -519,7 +616,7 @@
     stress_copy_known = 1'b0;
     u_sink.hold = 1'b0;
     u_sink.stall_percent = 0;
-    apply_reset();
+    apply_reset(1 + stress_rng.below(ResetCycles));
 
     // First cycle after reset: a register read, offered updates, a ready sink and a tick edge
     fork
@@ -555,6 +652,7 @@
       wait_drain();
     end else begin
       wait_clear();
+      stress_check_reset_values();
     end
     cfg = stress_cfg();
     write_cfg(cfg);
@@ -573,6 +671,12 @@
     int unsigned timer_rounds;
     stress_round_e plan[];
     int unsigned slot;
+    string reduced;
+    if ($value$plusargs("stress_case=%s", reduced)) begin
+      if (reduced == "short_reset") test_stress_short_reset();
+      else fail($sformatf("unknown stress case %s", reduced));
+      return;
+    end
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 16;
     if (!$value$plusargs("tb_seed=%d", seed)) seed = 31;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) begin
@@ -583,6 +687,7 @@
     stress_zipf = new(StressZipfFlows, 1.1);
     foreach (stress_hot[k]) stress_hot[k] = stress_rng.key();
     check_first_cycle = 1'b1;
+    stress_verbose = $test$plusargs("stress_verbose");
 
     // Plan the special rounds: one saturation epoch, a timer phase and two resets
     plan = new[rounds];
@@ -656,3 +761,26 @@
     note($sformatf("stress: %0d rounds, %0d software actions, %0d resets", rounds, stress_ops,
                    stress_resets));
   endtask
+
+  // One-cycle reset while updates stream in
+  task automatic test_stress_short_reset();
+    top_cfg_t cfg;
+    int unsigned length;
+    int unsigned offer;
+    if (!$value$plusargs("reset_cycles=%d", length)) length = 1;
+    if (!$value$plusargs("offer_in_reset=%d", offer)) offer = 0;
+    cfg = random_cfg(0, 1'b0);
+    start(cfg);
+    set_gaps(0, 0);
+    for (int unsigned n = 0; n < 2000; n++) push(n % Lanes, rng.key(), 16'h1);
+    cycles(200);
+    u_lane0.offer_in_reset = offer;
+    u_lane1.offer_in_reset = offer;
+    note($sformatf("reset of %0d cycles in mid-traffic", length));
+    apply_reset(length);
+    wait_clear();
+    write_cfg(cfg);
+    set_ctrl(1'b1);
+    settle();
+  endtask
+
