@@ -182,6 +182,24 @@ Reset
      - ``top_reset_traffic``, ``top_apb_regs``
      - ``ApbFirstCycle_C``
 
+Random stress
+=============
+
+The ``top_stress_*`` tests run the stress test of the block-level testbench on fixed seeds of both builds. Each run mixes at once what the other tests exercise a few features at a time:
+
+* both lanes with bursts and gaps, hot, Zipf and uniform keys, pairs of equal keys, and weights over the full 16-bit range in packet and byte mode;
+* one epoch in which a hot key at weight 65,535 saturates its counters through folded updates, with a threshold of 2^32-1;
+* report backpressure, memory latency, address, data and response backpressure, and error responses in mid-drain;
+* register traffic as software does it (pending configuration, ``CMD.SWAP`` and ``CMD.APPLY``, interrupt enable and clear, counter clears, drain base, period, enable and tick enable, unmapped addresses);
+* swaps from the command, the tick and the timer, requests aimed at one cycle, and requests during a drain that are held and merged;
+* resets of random length in mid-traffic and in mid-drain, with a register read, offered updates, a ready report sink and a tick edge in the first cycle after reset, and requests during the clear.
+
+Drained images, reports and estimates are compared with the reference model, with the count-min bounds on every drained epoch. Registers whose value the specification fixes at any time are compared whenever they are read. Counters that depend on internal timing are compared once the block is quiet.
+
+The testbench places a marker at the first cycle with ``s_axis_tready_o`` low once the swap is due. While the intake queues are full, the block may take the marker later in the same run of low cycles. The update order is the same either way, but the outcome of a request or a configuration write in that run is not. The stress test therefore issues no request, configuration write or interrupt clear until ready rises again, and it lets the lanes run dry around each timer request.
+
+``top_stress_short_reset`` is the reduced case of a reset that is low across one clock edge while updates stream in.
+
 Measured figures
 ================
 

@@ -198,17 +198,22 @@
             stress_feed_rng.chance(stress_profile.burst_percent) ? 0 : stress_profile.sparse_gap;
         stress_phase_end = now() + 20 + stress_feed_rng.below(1500);
       end
-      while (u_lane0.queued() < StressLaneLowWater) begin
-        if (stress_saturating) begin
-          if (stress_saturate_left == 0) break;
-          stress_saturate_left--;
-        end
+      // Refill each lane on its own; a pair goes in when both are low
+      while (u_lane0.queued() < StressLaneLowWater ||
+             (Lanes > 1 && u_lane1.queued() < StressLaneLowWater)) begin
+        if (stress_saturating && stress_saturate_left < Lanes) break;
         key = stress_key();
-        push(0, key, stress_weight());
-        if (Lanes > 1) begin
-          push(1, stress_feed_rng.chance(stress_profile.pair_percent) ? key : stress_key(),
-               stress_weight());
+        if (u_lane0.queued() < StressLaneLowWater) begin
+          push(0, key, stress_weight());
+          if (Lanes > 1 && u_lane1.queued() < StressLaneLowWater) begin
+            push(1, stress_feed_rng.chance(stress_profile.pair_percent) ? key : stress_key(),
+                 stress_weight());
+            if (stress_saturating) stress_saturate_left--;
+          end
+        end else begin
+          push(1, key, stress_weight());
         end
+        if (stress_saturating) stress_saturate_left--;
       end
     end
   endtask
@@ -312,6 +317,29 @@
     set_ctrl(1'b1, 1'b0, tick);
   endtask
 
+  // Aim CMD.SWAP and a tick edge at one marker cycle, which makes one swap
+  task automatic stress_requests_together();
+    longint unsigned predicted;
+    int unsigned markers_before;
+    predicted = now() + 8 + ((cmd_marker_delay > tick_marker_delay) ? cmd_marker_delay :
+                                                                      tick_marker_delay);
+    markers_before = markers_seen;
+    fork
+      begin
+        while (now() + 2 + cmd_marker_delay < predicted) @(posedge clk);
+        apb_write(RegCmd, 32'(1 << CmdSwap));
+      end
+      begin
+        while (now() + 1 + tick_marker_delay < predicted) @(posedge clk);
+        tick_pulse(2, 2);
+      end
+    join
+    if (stress_verbose) begin
+      note($sformatf("command and tick aimed at cycle %0d, %0d markers since", predicted,
+                     markers_seen - markers_before));
+    end
+  endtask
+
   // One software action on the register port or the side band
   task automatic stress_register_op(bit swaps_allowed);
     int unsigned draw;
@@ -387,6 +415,10 @@
     end else if (draw < 89) begin
       if (stress_timer_far()) begin
         set_ctrl(ctrl_q[CtrlEnable], ctrl_q[CtrlTimerEn], !ctrl_q[CtrlTickEn]);
+      end
+    end else if (draw < 92) begin
+      if (swaps_allowed && enabled && ctrl_q[CtrlTickEn] && stress_swap_quiet()) begin
+        stress_requests_together();
       end
     end else begin
       stress_read_fixed();
@@ -524,11 +556,11 @@
     apb_write(RegCmd, 32'((1 << CmdSwap) | (1 << CmdApply)));
     wait_marker();
     stress_saturating = 1'b1;
-    stress_saturate_left = StressSaturationItems / Lanes;
+    stress_saturate_left = StressSaturationItems;
     stress_feed_on = 1'b1;
     note($sformatf("saturation epoch %0d: %0d updates, 95%% on one key at weight 65535",
                    model.epoch, StressSaturationItems));
-    while (stress_saturate_left != 0 || lanes_queued() != 0) begin
+    while (stress_saturate_left >= Lanes || lanes_queued() != 0) begin
       cycles(20 + stress_rng.below(300));
       if (u_sink.hold && now() >= stress_hold_until) stress_release_sink();
       stress_register_op(1'b0);
