@@ -196,7 +196,7 @@ The ``top_stress_*`` tests run the stress test of the block-level testbench on f
 
 Drained images, reports and estimates are compared with the reference model, with the count-min bounds on every drained epoch. Registers whose value the specification fixes at any time are compared whenever they are read. Counters that depend on internal timing are compared once the block is quiet.
 
-The testbench places a marker at the first cycle with ``s_axis_tready_o`` low once the swap is due. While the intake queues are full, the block may take the marker later in the same run of low cycles. The update order is the same either way, but the outcome of a request or a configuration write in that run is not. The stress test therefore issues no request, configuration write or interrupt clear until ready rises again, and it lets the lanes run dry around each timer request.
+The testbench places a marker at the first cycle with ``s_axis_tready_o`` low once the swap is due. While the intake queues are full, the block may take the marker later in the same run of low cycles. The update order is the same either way, but the outcome of a request or a configuration write in that run is not. The stress test therefore issues no request, configuration write or interrupt clear until ready rises again, and it lets the lanes run dry around each timer request. While the block is disabled, a swap that falls due cannot be seen on ready, so its marker is placed at the first address of its drain. This is exact because no update is accepted meanwhile.
 
 ``top_stress_short_reset`` is the reduced case of a reset that is low across one clock edge while updates stream in.
 

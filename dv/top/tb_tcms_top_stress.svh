@@ -118,6 +118,9 @@
     if (stress_rng.chance(20)) begin
       cfg.key_mask[63:32] = 32'h0;
     end
+    if (stress_rng.chance(5)) begin
+      cfg.key_mask = '0;
+    end
     cfg.byte_mode = stress_rng.chance(60);
     cfg.threshold = stress_threshold();
     return cfg;
@@ -303,18 +306,42 @@
     endcase
   endtask
 
-  // Disable the block for a while, sometimes applying a configuration meanwhile
+  // Disable the block for a while. A swap that falls due meanwhile is taken
+  // with ready low anyway, so its marker is placed at its drain's first
+  // address, and the block stays disabled until no marker is owed.
   task automatic stress_disable_window();
     bit tick;
+    longint unsigned limit;
+    int unsigned markers_before;
     tick = ctrl_q[CtrlTickEn];
+    markers_before = markers_seen;
     set_ctrl(1'b0, 1'b0, tick);
+    expect_disabled_marker = 1'b1;
     cycles(stress_rng.below(400));
-    if (stress_rng.chance(50)) begin
+    if (stress_swap_quiet() && stress_rng.chance(50)) begin
       write_cfg(stress_cfg());
       expect_reg(RegStatus, model.apply_armed ? 32'h10 : 32'h0,
                  "STATUS.APPLY_PENDING after CMD.APPLY while disabled", 32'h10);
+    end else if (stress_rng.chance(50)) begin
+      apb_write(RegCmd, 32'(1 << CmdSwap));
     end
+    limit = now() + 400000;
+    while (marker_watch || held_pending) begin
+      @(posedge clk);
+      expect_disabled_marker = 1'b1;
+
+      // A marker needs room in the queues, which held reports can fill
+      if (u_sink.hold && now() >= stress_hold_until) stress_release_sink();
+      if (now() > limit) begin
+        fail("stress: a swap owed while disabled never started");
+        break;
+      end
+    end
+    expect_disabled_marker = 1'b0;
     set_ctrl(1'b1, 1'b0, tick);
+    if (markers_seen != markers_before) begin
+      note($sformatf("%0d markers taken while disabled", markers_seen - markers_before));
+    end
   endtask
 
   // Aim CMD.SWAP and a tick edge at one marker cycle, which makes one swap
@@ -387,6 +414,9 @@
     end else if (draw < 67) begin
       if (stress_swap_quiet() && stress_timer_far()) begin
         base = {stress_rng.chance(50) ? 32'h0 : 32'(stress_rng.below(16)), stress_rng.next()};
+
+        // Sometimes place the image across a 4 GiB line
+        if (stress_rng.chance(30)) base[31:0] = 32'hFFFF_F000 - 32'(4096 * stress_rng.below(40));
         apb_write(RegDrainBaseLo, base[31:0]);
         apb_write(RegDrainBaseHi, base[63:32]);
       end
@@ -402,7 +432,7 @@
       u_mem.set_stalls(stress_rng.below(40), stress_rng.below(40), stress_rng.below(30));
       u_sink.stall_percent = stress_rng.below(70);
     end else if (draw < 81) begin
-      if (swaps_allowed && !stress_timer_on && stress_swap_quiet()) stress_disable_window();
+      if (swaps_allowed && !stress_timer_on) stress_disable_window();
     end else if (draw < 83) begin
       apb_unmapped(stress_rng.chance(50), stress_rng.chance(50) ? 12'h064 :
                    12'h100 + 12'(4 * stress_rng.below(700)), stress_rng.next());
@@ -815,4 +845,3 @@
     set_ctrl(1'b1);
     settle();
   endtask
-

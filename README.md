@@ -114,6 +114,6 @@ These are the open points as of this version, each with its reason.
 - The registers and the epoch manager have no unit tests of their own. They are tested through the top-level tests only.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - The drain always sends a burst's data after its address, so a memory that depends on the other order is untested, and the test plan's cover point for it is not reached.
-- A reset that is low across a single clock edge while updates stream in trips the hash unit's latency assertion (`Latency_A`). Counters, reports and images still match the reference model afterwards. `top_stress_short_reset` reproduces it and is listed as a known failure. Resets of two or more cycles pass.
+- A reset that is low across a single clock edge while updates stream in trips the hash unit's latency assertion (`Latency_A`). Counters, reports and images still match the reference model afterwards. `top_stress_short_reset` reproduces it, and the stress seeds that draw a one-cycle reset (`top_stress_large_1`, `top_stress_large_2`, `top_stress_small_2`) fail on it. They are listed as known failures. Resets of two or more cycles pass.
 - Verilator runs of the top-level testbench take 5 to 9 minutes to build, so only `top_smoke` runs in Verilator under `make test`. `make coverage` builds and runs the rest in Verilator.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
