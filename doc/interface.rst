@@ -270,14 +270,14 @@ A swap is requested by any of these sources:
 * a write of 1 to ``CMD.SWAP``;
 * a rising edge of ``epoch_tick_i`` while ``CTRL.TICK_EN`` is 1. The tick is synchronized with two flops. It must stay high for at least two clock cycles and low for at least two clock cycles between edges, and a swap is requested about three cycles after the edge.
 
-Requests from several sources in one cycle make one swap. The timer counts clock cycles. It restarts from 0 when a swap marker is taken and when it raises a request, and it raises a request when it has counted ``PERIOD`` cycles. ``PERIOD`` holds a value from 40,000 to 20,000,000 cycles (100 us to 50 ms at 400 MHz). A write outside that range stores the nearest limit.
+Requests from several sources in one cycle make one swap. The timer counts clock cycles while ``CTRL.ENABLE`` and ``CTRL.TIMER_EN`` are both 1, and holds its count otherwise. It restarts from 0 when a swap marker is taken and when it raises a request, and it raises a request when it has counted ``PERIOD`` cycles. ``PERIOD`` holds a value from 40,000 to 20,000,000 cycles (100 us to 50 ms at 400 MHz). A write outside that range stores the nearest limit. A new ``PERIOD`` applies at once to the running count, so a count already at or past it raises a request in the next cycle in which the timer runs.
 
 A swap is in progress from the cycle its marker is taken until its drain has received its last write response and its marker has passed the reporter. A request that arrives after a swap has been requested but before its marker is taken merges into that swap and is not counted. A request that arrives while a swap is in progress, or during the memory clear after reset, is held. It sets ``STATUS.HELD`` and ``INT_STATUS.SWAP_HELD`` and increments ``HELD_SWAPS``. Further requests while a swap is held merge into it and increment ``HELD_SWAPS`` too. The held swap starts in the cycle after the swap in progress ends.
 
 The marker
 ----------
 
-A swap starts when the intake takes its marker. In that cycle no update is accepted, so a swap stalls input for one cycle. The marker sits in the stream between the last update of the old epoch and the first update of the new one. Every update accepted before it counts in the old epoch and every update accepted after it counts in the new one.
+A swap starts when the intake takes its marker. In that cycle no update is accepted, so a swap stalls input for one cycle. The intake takes a requested marker in the first cycle in which its internal queues have room, ahead of any waiting update. While the queues are full, for example because ``m_axis_tready_i`` holds reports back, the marker waits, and requests in that time merge into its swap. The marker sits in the stream between the last update of the old epoch and the first update of the new one. Every update accepted before it counts in the old epoch and every update accepted after it counts in the new one.
 
 Epoch configuration
 -------------------
@@ -467,7 +467,7 @@ The register header for software is ``sw/tcms_regs.h``.
 Reset
 =====
 
-The block has one clock and one reset. While ``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low, and every register returns to its reset value. A reset abandons a drain in progress. Reset the memory interconnect together with the block, because responses to bursts issued before the reset are not expected afterwards.
+The block has one clock and one reset. The reset is asynchronous, and a low pulse that spans one rising edge of ``clk_i`` is enough. While ``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low, and every register returns to its reset value. A reset abandons a drain in progress. Reset the memory interconnect together with the block, because responses to bursts issued before the reset are not expected afterwards.
 
 After ``rst_ni`` rises, the block clears both copies of the counters, which takes 128 cycles plus a few. ``STATUS.CLEARING`` is 1 meanwhile. The registers answer from the first cycle after reset, and ``s_axis_tready_o`` stays low until the clear has finished and you set ``CTRL.ENABLE``. Swap requests during the clear are held. The first epoch after reset is epoch 0 and starts with all counters at zero.
 
@@ -501,7 +501,7 @@ Where requests meet
 Measured figures
 ================
 
-The testbench measures these figures exactly as defined here. Every SRAM access goes through the RAM wrapper ``tcms_ram_1r1w`` (ports ``re_i``, ``we_i``, ``wdata_i``, ``clr_i``) and every datapath pipeline register through ``tcms_pipe_reg`` (port ``en_i``), so a testbench can count their enables by binding to these two modules without knowing the rest of the design.
+The testbench measures these figures exactly as defined here. Every SRAM access goes through the RAM wrapper ``tcms_ram_1r1w`` (ports ``re_i``, ``we_i``, ``wdata_i``, ``clr_i``) every datapath pipeline register through ``tcms_pipe_reg`` (port ``en_i``) and every clock gate through ``tcms_clock_gate`` (port ``en_i``), so a testbench can count their enables by binding to these three modules without knowing the rest of the design.
 
 .. list-table::
    :header-rows: 1
@@ -516,7 +516,7 @@ The testbench measures these figures exactly as defined here. Every SRAM access 
      - RAM wrapper write enables that write a nonzero value into a written half (only the drain and the clear write zeros), counted from reset until the drain that follows the workload has ended, divided by the updates accepted in that one epoch
      - Large at most 2.0 on the Zipf workload
    * - Idle
-     - From 32 cycles after the latest of the last acceptance, the last report transfer and the last drain write response, with no swap requested, no RAM wrapper enable (read, write or clear) and no ``tcms_pipe_reg`` enable in any cycle
+     - From 32 cycles after the latest of the last acceptance, the last report transfer and the last drain write response, with no swap requested, no RAM wrapper enable (read, write or clear), no ``tcms_pipe_reg`` enable and no clock-gate enable in any cycle
      - Holds, also after a timer swap while idle
    * - Drain cycles
      - From the first ``m_axi_awvalid_o`` of a drain to the handshake of its last write response, with 200 ns response latency and no backpressure
