@@ -85,11 +85,14 @@ Each line of ``dv/coverage_waivers.txt`` leaves the points of one source line, o
    * - ``tcms_ram_1r1w.sv``, address match of the flop variant
      - 1 branch (``else``)
      - Only the wrapper test builds the flop variant, with one word, where the only legal address always matches.
+   * - ``tcms_hash.sv`` seed terms and ``tcms_sb_tags.sv`` tag words, load enable
+     - 2 branches (``else``)
+     - These registers run on a clock gated by their own load enable, so the clock rises only when the load is taken and the hold arm is never reached. The enable is kept so that the function does not depend on the gate.
 
 Results
 =======
 
-The figures below were measured by ``make coverage`` with the default settings on the RTL, testbenches and test list of this revision. The target selected 66 tests in 16 builds and took 466 s of wall time with eight jobs, on a machine that other jobs shared. Seven of its tests stopped early, so a run in which they pass takes longer. The target failed, for the reasons given under the table.
+The figures below were measured by ``make coverage`` with the default settings on the RTL, testbenches and test list of this revision. The target selected 66 tests in 16 builds, all of which passed, and took 1,322 s of wall time with two jobs on a machine that other jobs shared.
 
 .. list-table::
    :header-rows: 1
@@ -125,12 +128,12 @@ The figures below were measured by ``make coverage`` with the default settings o
      - 0
    * - ``tcms_hash.sv``
      - 8 of 8
-     - 6 of 6
-     - 8
+     - 5 of 5
+     - 9
    * - ``tcms_sb_tags.sv``
-     - 42 of 42
-     - 40 of 40
-     - 0
+     - 46 of 46
+     - 41 of 41
+     - 1
    * - ``tcms_sb_match.sv``
      - 26 of 26
      - 12 of 12
@@ -176,15 +179,10 @@ The figures below were measured by ``make coverage`` with the default settings o
      - 24 of 24
      - 0
    * - RTL total
-     - 355 of 355 (100%)
+     - 359 of 359 (100%)
      - 309 of 310 (99.7%)
-     - 13
+     - 15
 
-Both totals meet the 90% limits, and 53 of the 55 cover points were hit. The one branch that was not reached is the ``if`` arm of ``next_entry`` in ``tcms_reporter.sv``. The filter does wrap, because the caller's test of the last entry is taken 145 times in this run, but Verilator counts no entry into this arm, which ends in an early ``return``, while it counts the function's last line on every call. The point is left in the figures as Verilator counts it.
-
-The target still fails for two reasons.
-
-* Seven tests that the list marks as required fail in Verilator: ``top_swap_in_flight``, ``top_partial_collision``, ``top_gaps_backpressure``, ``top_reset_traffic``, ``top_slverr_reset``, ``top_random_mix`` and ``top_random_mix_b``. Each stops on assertion ``StreamHold_A`` of ``tcms_intake`` for lane 1. A monitor of the same ports built from plain flops sees no change of a waiting lane in ``top_random_mix``, and there the same property written on the port expressions instead of the intermediate net ``waiting`` does not fire and the test passes. The failure therefore comes from how Verilator samples that net, not from the stimulus. Their data is not merged.
-* ``DrainHighBase_C`` and ``ResetDuringDrain_C`` are reached only by ``top_slverr_reset``, one of those seven tests.
+Both totals meet the 90% limits, all 55 cover points were hit, and the target passed. The one branch that was not reached is the ``if`` arm of ``next_entry`` in ``tcms_reporter.sv``. The filter does wrap, because the caller's test of the last entry is taken 1,706 times in this run, but Verilator counts no entry into this arm, which ends in an early ``return``, while it counts the function's last line on every call. The point is left in the figures as Verilator counts it.
 
 Neither figure includes the formal build, which is not a product. Code that only that build elaborates is not measured.

@@ -96,8 +96,8 @@ One transaction-level reference model (`dv/model`), written from the specificati
 | Check | Result | Command |
 |---|---|---|
 | Tests in `dv/tests.list` | 80 listed, all required, all passing | `make test` |
-| Line coverage of the RTL (Verilator blocks) | 100% (355 of 355) | `make coverage` |
-| Branch coverage of the RTL | 99.7% (309 of 310), 13 waived points with reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Line coverage of the RTL (Verilator blocks) | 100% (359 of 359) | `make coverage` |
+| Branch coverage of the RTL | 99.7% (309 of 310), 15 waived points with reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Test-plan cover points (`doc/test_plan.rst`) | all hit | `make coverage` |
 | Mutants (30 deliberate one-line faults, `doc/mutants.rst`) | 29 killed, 1 proved equivalent, none survived | `make mutants` |
 | Murphi models of the pipeline and the epoch handshake (`doc/model_check.rst`) | all four pass | `make model` |
