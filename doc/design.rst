@@ -598,21 +598,21 @@ A and B form the timing loop of the design. A dependent update forwards the C va
    * - Figure
      - ``make synth``
    * - Cells
-     - 447,726
+     - 274,377
    * - Flip-flops (with asynchronous reset)
-     - 76,306 (8,483)
+     - 38,703 (7,664)
+   * - Clock gates
+     - 482
    * - Register-file tiles
-     - 512
-   * - Area, of which tiles, of which flip-flops
-     - 203,546 µm², 140,896 µm², 23,002 µm²
-   * - Worst slack
-     - -201 ps
-   * - Total negative slack
-     - -62,371 ps
-   * - Miss with an estimate of wires, clock tree and port buffers
-     - 93 ps (3.7 %)
+     - 518 (512 counter tiles and 6 report FIFO tiles)
+   * - Area, of which tiles, of which sequential cells
+     - 180,129 µm², 142,547 µm², 11,972 µm²
+   * - Worst slack, timed with an estimate of wires, clock tree and port buffers
+     - 928 ps, from ``s_axis_tvalid_i`` into the key FIFO's clock-gate enables
+   * - Period from that estimate
+     - 1,056 ps
 
-The worst paths run from the A-stage issue register (``u_a_issue``, forward select) to the B-stage register (``u_b_stage``), which is the loop above. The next group runs from the flush way counter in ``tcms_sb_tags`` and from the drain's read stage into the write-buffer registers of the RAM wrappers.
+Timed as written, without the buffering that layout adds, the worst net is a tile write mask in the bank controller, where the netlist drives each half's mask to 128 tile pins from one gate. Layout buffers such nets (see "make pnr" in the README).
 
 Shared wrappers
 ===============
