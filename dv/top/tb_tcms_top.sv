@@ -2905,6 +2905,7 @@ module tb_tcms_top;
   endtask
 
   `include "tb_tcms_top_stress.svh"
+  `include "tb_tcms_top_reports.svh"
 
   // ------------------------------------------------------------------
   // Test selection and end checks
@@ -2980,7 +2981,7 @@ module tb_tcms_top;
       "swap_stall": test_swap_stall();
       "random_mix": test_random_mix();
       "stress": test_stress();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: test_reports(test_name);
     endcase
     if (test_name != "hash") begin
       finish_test(1'b1);
