@@ -760,6 +760,36 @@
     check_counters();
   endtask
 
+  // One masked key on both lanes at full rate across markers
+  task automatic test_rep_marker_same_key();
+    top_cfg_t cfg;
+    logic [127:0] key;
+    cfg = random_cfg(1, 1'b0);
+    cfg.key_mask[95:64] = 32'h0;
+    start(cfg);
+    calibrate_cmd_delay();
+    key = rng.key();
+    set_gaps(0, 0);
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      note($sformatf("threshold %0d, one key across markers", model.cfg.threshold));
+      for (int unsigned s = 0; s < 3; s++) begin
+        wait_lanes_empty();
+        for (int unsigned n = 0; n < 3000; n++) begin
+          push(n % Lanes, rep_alias(key, cfg.key_mask), 16'h1);
+        end
+        wait_accepted(accepted_total + 500 + rng.below(500));
+        apb_write(RegCmd, 32'(1 << CmdSwap));
+        wait_marker();
+        wait_drain();
+      end
+      settle();
+      check_counters();
+      cfg.threshold = 3;
+      write_cfg(cfg);
+      swap_and_drain();
+    end
+  endtask
+
   // ------------------------------------------------------------------
   // FOLDS and STATUS
   // ------------------------------------------------------------------
@@ -878,6 +908,121 @@
     check_counters();
   endtask
 
+  // ------------------------------------------------------------------
+  // Random rounds around the filter size
+  // ------------------------------------------------------------------
+
+  function automatic top_cfg_t rep_random_cfg();
+    top_cfg_t cfg;
+    int unsigned draw;
+    cfg = random_cfg(1, rng.chance(50));
+    for (int unsigned n = 0; n < 4; n++) begin
+      draw = rng.below(6);
+      if (draw == 0) cfg.key_mask[32*n+:32] = 32'h0;
+      else if (draw == 1) cfg.key_mask[32*n+:32] = rng.next() | rng.next();
+    end
+    draw = rng.below(10);
+    if (draw < 4) cfg.threshold = 1 + rng.below(4);
+    else if (draw < 8) cfg.threshold = cfg.byte_mode ? 100 + rng.below(20000) : 5 + rng.below(30);
+    else if (draw < 9) cfg.threshold = 0;
+    else cfg.threshold = 32'hFFFF_FFFF - rng.below(3);
+    return cfg;
+  endfunction
+
+  function automatic logic [15:0] rep_random_weight();
+    int unsigned draw;
+    draw = rng.below(100);
+    if (draw < 10) return 16'h0;
+    if (draw < 13) return 16'hFFFF;
+    if (draw < 60) return 16'(1 + rng.below(8));
+    return 16'(rng.next());
+  endfunction
+
+  // One round of keys from a pool, aliased in masked-off bits, some pairs in one cycle
+  task automatic rep_random_traffic(logic [127:0] pool[$], int unsigned count);
+    logic [127:0] key;
+    for (int unsigned n = 0; n < count; n++) begin
+      key = rng.chance(8) ? rng.key() : pool[rng.below(pool.size())];
+      if (rng.chance(30)) begin
+        push(0, rep_alias(key, model.pending.key_mask & model.cfg.key_mask), rep_random_weight());
+        if (Lanes > 1) begin
+          push(1, rep_alias(key, model.pending.key_mask & model.cfg.key_mask),
+               rep_random_weight());
+        end
+      end else begin
+        push(rng.below(Lanes), rep_alias(key, model.pending.key_mask & model.cfg.key_mask),
+             rep_random_weight());
+      end
+    end
+  endtask
+
+  task automatic test_rep_random();
+    top_cfg_t cfg;
+    logic [127:0] pool[$];
+    int unsigned rounds;
+    int unsigned sizes[6];
+    int unsigned action;
+    sizes = '{40, 63, 64, 65, 70, 200};
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 10;
+    cfg = rep_random_cfg();
+    start(cfg);
+    calibrate_cmd_delay();
+    apb_write(RegIntEnable, 32'(rng.next()));
+    for (int unsigned round = 0; round < rounds; round++) begin
+      pool.delete();
+      for (int unsigned k = 0; k < sizes[rng.below(6)]; k++) pool.push_back(rng.key());
+      set_gaps(rng.chance(40) ? 0 : rng.below(50), rng.chance(40) ? 0 : rng.below(50));
+      u_sink.stall_percent = rng.chance(40) ? 0 : rng.below(80);
+      u_mem.set_latency(1, 10 + rng.below(60));
+      u_mem.set_stalls(rng.below(20), rng.below(20), rng.below(10));
+      action = rng.below(4);
+      note($sformatf("round %0d: %0d keys, action %0d, threshold %0d, byte mode %0d, mask %h",
+                     round, pool.size(), action, model.cfg.threshold, model.cfg.byte_mode,
+                     model.cfg.key_mask));
+      rep_random_traffic(pool, 2000 + rng.below(3000));
+      case (action)
+        0: begin
+          // New set at a marker under traffic
+          wait_accepted(accepted_total + 300 + rng.below(800));
+          write_cfg(rep_random_cfg());
+          rep_swap_midstream(50 + rng.below(400));
+        end
+        1: begin
+          // Held sink while updates stream in
+          cycles(100 + rng.below(500));
+          u_sink.hold = 1'b1;
+          cycles(200 + rng.below(1500));
+          u_sink.hold = 1'b0;
+        end
+        2: begin
+          // Swap under traffic with the set unchanged
+          rep_swap_midstream(200 + rng.below(1000));
+        end
+        default: ;
+      endcase
+      settle();
+      wait_drain();
+      check_counters();
+      if (rng.chance(30)) begin
+        apb_write(RegReports + 12'(4 * rng.below(2)), 0);
+        apb_write(RegIntStatus, 32'h1F);
+      end
+
+      // New set at once while disabled with an empty copy, or at the next marker
+      if (rng.chance(50)) begin
+        swap_and_drain();
+        set_ctrl(1'b0);
+        write_cfg(rep_random_cfg());
+        rep_expect_apply_pending("after CMD.APPLY while disabled");
+        set_ctrl(1'b1);
+      end else begin
+        write_cfg(rep_random_cfg());
+        rep_expect_apply_pending("after CMD.APPLY while enabled");
+        swap_and_drain();
+      end
+    end
+  endtask
+
   task automatic test_reports(string name);
     case (name)
       "rep_threshold_exact": test_rep_threshold_exact();
@@ -887,6 +1032,8 @@
       "rep_apply_rearm": test_rep_apply_rearm();
       "rep_apply_weight_zero": test_rep_apply_weight_zero();
       "rep_apply_held": test_rep_apply_held();
+      "rep_marker_same_key": test_rep_marker_same_key();
+      "rep_random": test_rep_random();
       "rep_marker_wait_merge": test_rep_marker_wait_merge();
       "rep_apply_offered": test_rep_apply_offered();
       "rep_apply_reports_held": test_rep_apply_reports_held();
