@@ -518,6 +518,35 @@
     check_counters();
   endtask
 
+  // CMD.APPLY while disabled in the cycle of the last write response, or a given number later
+  task automatic test_rep_apply_drain_end();
+    top_cfg_t cfg;
+    longint unsigned first_burst;
+    int unsigned offset;
+    if (!$value$plusargs("apply_offset=%d", offset)) offset = 0;
+    cfg = random_cfg(3, 1'b0);
+    start(cfg);
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      rep_traffic(400, 52 + pass);
+      settle();
+      first_burst = u_mem.aw_count;
+      apb_write(RegCmd, 32'(1 << CmdSwap));
+      wait_marker();
+      set_ctrl(1'b0);
+      cfg = random_cfg(4 + pass, pass[0]);
+      write_cfg(cfg, 1'b0);
+      note($sformatf("CMD.APPLY %0d cycles after the last write response", offset));
+      write_at_drain_end(first_burst, RegCmd, 32'(1 << CmdApply), "CMD.APPLY", offset);
+      wait_drain();
+      rep_expect_apply_pending($sformatf("after CMD.APPLY %0d cycles after the drain end", offset));
+      set_ctrl(1'b1);
+      rep_traffic(400, 54 + pass);
+      settle();
+      check_counters();
+      swap_and_drain();
+    end
+  endtask
+
   // An epoch that counted only weight-0 updates
   task automatic test_rep_apply_weight_zero();
     top_cfg_t cfg_a;
@@ -1032,6 +1061,7 @@
       "rep_apply_rearm": test_rep_apply_rearm();
       "rep_apply_weight_zero": test_rep_apply_weight_zero();
       "rep_apply_held": test_rep_apply_held();
+      "rep_apply_drain_end": test_rep_apply_drain_end();
       "rep_marker_same_key": test_rep_marker_same_key();
       "rep_random": test_rep_random();
       "rep_marker_wait_merge": test_rep_marker_wait_merge();
