@@ -820,6 +820,143 @@
   endtask
 
   // ------------------------------------------------------------------
+  // Distinct keys with one index tuple
+  // ------------------------------------------------------------------
+
+  localparam int unsigned TupleBits = NumRows * IndexWidth;
+
+  typedef logic [TupleBits-1:0] tuple_bits_t;
+
+  function automatic tuple_bits_t rep_tuple_bits(top_cfg_t cfg, logic [127:0] key);
+    tuple_t tuple;
+    tuple_bits_t bits;
+    tuple = key_tuple(cfg, key);
+    for (int unsigned r = 0; r < NumRows; r++) bits[IndexWidth*r+:IndexWidth] = tuple[r];
+    return bits;
+  endfunction
+
+  // The row indices are affine in the key bits, so key differences that leave
+  // every index unchanged form a linear space. Find a basis of it by elimination.
+  function automatic void rep_tuple_deltas(top_cfg_t cfg, int unsigned wanted,
+                                           ref logic [127:0] deltas[$]);
+    tuple_bits_t basis[$];
+    logic [127:0] basis_combo[$];
+    tuple_bits_t zero_bits;
+    tuple_bits_t vector;
+    logic [127:0] combo;
+    int unsigned lead;
+    zero_bits = rep_tuple_bits(cfg, '0);
+    for (int unsigned j = 0; j < 128 && deltas.size() < wanted; j++) begin
+      vector = rep_tuple_bits(cfg, 128'(1) << j) ^ zero_bits;
+      combo = 128'(1) << j;
+      foreach (basis[b]) begin
+        lead = 0;
+        for (int unsigned i = 0; i < TupleBits; i++) if (basis[b][i]) lead = i;
+        if (vector[lead]) begin
+          vector ^= basis[b];
+          combo ^= basis_combo[b];
+        end
+      end
+      if (vector == '0) begin
+        deltas.push_back(combo);
+      end else begin
+        // Keep the basis reduced at the new vector's top bit
+        lead = 0;
+        for (int unsigned i = 0; i < TupleBits; i++) if (vector[i]) lead = i;
+        foreach (basis[b]) begin
+          if (basis[b][lead]) begin
+            basis[b] ^= vector;
+            basis_combo[b] ^= combo;
+          end
+        end
+        basis.push_back(vector);
+        basis_combo.push_back(combo);
+      end
+    end
+  endfunction
+
+  // Random keys after the aliasing keys of an epoch. The count-min bound on the
+  // drained image assumes keys that do not depend on the hashes, so the
+  // constructed keys must stay a small share of the keys of every epoch.
+  task automatic rep_dilute();
+    for (int unsigned n = 0; n < 10000; n++) push(n % Lanes, rng.key(), 16'h1);
+    settle();
+  endtask
+
+  task automatic test_rep_tuple_alias();
+    top_cfg_t cfg;
+    logic [127:0] deltas[$];
+    logic [127:0] group[$];
+    logic [127:0] base;
+    logic [127:0] key;
+    cfg = reset_cfg();
+    for (int unsigned n = 0; n < MaxRows; n++) cfg.seed[n] = rng.next();
+    cfg.threshold = 1;
+    start(cfg);
+    rep_tuple_deltas(cfg, 4, deltas);
+    note($sformatf("%0d key differences that keep the index tuple", deltas.size()));
+    if (deltas.size() < 4) fail("fewer than four tuple-preserving key differences found");
+
+    // Groups of keys that share one tuple, each a different key
+    for (int unsigned g = 0; g < 20; g++) begin
+      base = rng.key();
+      for (int unsigned m = 0; m < 4; m++) begin
+        key = base;
+        for (int unsigned d = 0; d < 2; d++) if (m[d]) key ^= deltas[d+2*(g%2)];
+        group.push_back(key);
+        if (rep_tuple_bits(cfg, key) != rep_tuple_bits(cfg, base)) begin
+          fail($sformatf("key %h does not share the tuple of %h", key, base));
+        end
+      end
+    end
+
+    // One at a time: every key of a group is reported
+    note("keys of one tuple, one at a time");
+    for (int unsigned k = 0; k < 16; k++) push(0, group[k], 16'h1);
+    settle();
+    check_counters();
+    rep_dilute();
+
+    // Two keys of one tuple in one cycle
+    note("keys of one tuple on both lanes in one cycle");
+    swap_and_drain();
+    set_ctrl(1'b0);
+    set_gaps(0, 0);
+    for (int unsigned k = 16; k < 48; k += 2) begin
+      push(0, group[k], 16'h1);
+      push(Lanes - 1, group[k+1], 16'h1);
+    end
+    set_ctrl(1'b1);
+    settle();
+    check_counters();
+    rep_dilute();
+
+    // Sixty-four keys of sixteen tuples fill the filter, the 65th evicts the oldest
+    note("filter of aliasing keys");
+    swap_and_drain();
+    for (int unsigned k = 16; k < 80; k++) push(k % Lanes, group[k], 16'h1);
+    for (int unsigned k = 16; k < 80; k++) push(k % Lanes, group[k], 16'h1);
+    for (int unsigned k = 0; k < 4; k++) push(0, group[k], 16'h1);
+    for (int unsigned k = 16; k < 24; k++) push(0, group[k], 16'h1);
+    settle();
+    check_counters();
+    rep_dilute();
+
+    // Byte mode at a higher threshold, random order at full rate
+    note("byte mode, random keys of shared tuples");
+    cfg.byte_mode = 1'b1;
+    cfg.threshold = 200;
+    write_cfg(cfg);
+    swap_and_drain();
+    for (int unsigned n = 0; n < 3000; n++) begin
+      push(n % Lanes, group[rng.below(group.size())], 16'(rng.below(20)));
+    end
+    settle();
+    check_counters();
+    rep_dilute();
+  endtask
+
+  // ------------------------------------------------------------------
   // FOLDS and STATUS
   // ------------------------------------------------------------------
 
@@ -1061,6 +1198,7 @@
       "rep_apply_rearm": test_rep_apply_rearm();
       "rep_apply_weight_zero": test_rep_apply_weight_zero();
       "rep_apply_held": test_rep_apply_held();
+      "rep_tuple_alias": test_rep_tuple_alias();
       "rep_apply_drain_end": test_rep_apply_drain_end();
       "rep_marker_same_key": test_rep_marker_same_key();
       "rep_random": test_rep_random();
