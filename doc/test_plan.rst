@@ -196,6 +196,42 @@ Reset
      - ``top_reset_traffic``, ``top_apb_regs``
      - ``ApbFirstCycle_C``
 
+Reports and epoch configuration
+===============================
+
+The ``top_rep_*`` tests aim at rules of the interface specification that the tests above reach only by chance. They add no cover points, so the table names tests only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Feature or corner case
+     - Tests
+   * - Both lanes carry one masked key in a cycle and the threshold is reached by lane 0 or by lane 1, exactly, in packet and byte mode, and threshold 0
+     - ``top_rep_threshold_exact``
+   * - Thresholds of 2^32-1 (landed on exactly), 0x80000001 and 0xFFFFFFFE (reached by saturation)
+     - ``top_rep_threshold_limits``
+   * - The filter at exactly 64 keys, the 65th key, evictions and hits of one entry on both lanes in one cycle, the filter emptied at a marker, hot keys across markers
+     - ``top_rep_filter_boundary``, ``top_rep_marker_same_key``
+   * - Distinct keys that share one index tuple (constructed by elimination over the row hashes), reported and filtered as distinct keys
+     - ``top_rep_tuple_alias``
+   * - ``CMD.APPLY`` during the clear, while enabled and empty, while disabled during a drain, while a swap is held, with updates offered at a disabled intake, after weight-0 updates only, and writes after ``CMD.APPLY``
+     - ``top_rep_apply_rules``, ``top_rep_apply_held``, ``top_rep_apply_offered``, ``top_rep_apply_weight_zero``
+   * - ``CMD.APPLY`` at once while an earlier ``CMD.APPLY`` is pending, while reports wait at a held sink, and in the cycle of the last write response or one cycle later
+     - ``top_rep_apply_rearm``, ``top_rep_apply_reports_held``, ``top_rep_apply_drain_end``, ``top_rep_apply_drain_end_next``
+   * - All sixteen combinations of set and cleared key-mask words, and each row seed alone, changed at a marker under traffic
+     - ``top_rep_mask_words``, ``top_rep_seed_rows``
+   * - Requests while a marker waits behind full queues merge into its swap, a drain that ends with reports of its epoch held
+     - ``top_rep_marker_wait_merge``, ``top_rep_swap_busy_reports``
+   * - Report backpressure across markers, old-epoch reports first
+     - ``top_rep_report_backpressure``
+   * - A held request in the cycle of a W1C of ``INT_STATUS.SWAP_HELD`` and of a clear of ``HELD_SWAPS``, swept over the cycles around it
+     - ``top_rep_held_race``
+   * - ``FOLDS`` is 0 for updates sent one at a time and for distinct index tuples, ``STATUS`` in the clear, in a drain, after it and with updates offered at a disabled intake
+     - ``top_rep_folds_status``
+   * - Random rounds with key pools around the filter size, aliased keys, pairs in one cycle, sink holds and new sets at once or at a marker
+     - ``top_rep_random_*``
+
 Random stress
 =============
 

@@ -957,6 +957,88 @@
   endtask
 
   // ------------------------------------------------------------------
+  // A held request meeting a clear of its interrupt bit or counter
+  // ------------------------------------------------------------------
+
+  // One held tick request during a drain, with a W1C of INT_STATUS.SWAP_HELD or
+  // a clear of HELD_SWAPS placed k cycles after the tick edge
+  task automatic rep_held_race(bit counter, int unsigned k, output int offset, output bit value);
+    logic [31:0] data;
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    wait_marker();
+    apb_write(RegIntStatus, 32'(1 << IntSwapHeld));
+    apb_write(RegHeldSwaps, 0);
+    cycles(20);
+    fork
+      tick_pulse();
+      begin
+        cycles(k);
+        if (counter) apb_write(RegHeldSwaps, 0);
+        else apb_write(RegIntStatus, 32'(1 << IntSwapHeld));
+      end
+    join
+    offset = int'(apb_done_cycle) - int'(last_tick_edge_cycle);
+    if (counter) begin
+      apb_read(RegHeldSwaps, data);
+      value = data != 0;
+    end else begin
+      apb_read(RegIntStatus, data);
+      value = data[IntSwapHeld];
+    end
+    if (!model.swap_busy) fail("drain ended before the race was read");
+    wait_drain();
+
+    // Clear both once quiet, so the mirrors agree again
+    apb_write(RegIntStatus, 32'h1F);
+    apb_write(RegHeldSwaps, 0);
+  endtask
+
+  // The same event must win over a W1C and lose to an RC clear in one cycle,
+  // so the W1C keeps the bit one cycle later than the clear keeps the count.
+  task automatic test_rep_held_race();
+    top_cfg_t cfg;
+    int offset;
+    bit value;
+    int last_bit_set;
+    int first_bit_clear;
+    int last_count_set;
+    int first_count_clear;
+    cfg = random_cfg(0, 1'b0);
+    start(cfg);
+    set_ctrl(1'b1, 1'b0, 1'b1);
+    u_mem.set_latency(1, 10);
+    u_mem.set_stalls(0, 0, 0);
+    last_bit_set = -100;
+    first_bit_clear = 100;
+    last_count_set = -100;
+    first_count_clear = 100;
+    for (int unsigned k = 0; k < 7; k++) begin
+      for (int unsigned counter = 0; counter < 2; counter++) begin
+        rep_held_race(counter[0], k, offset, value);
+        note($sformatf("%s %0d cycles after the tick edge: %s reads %0d",
+                       counter ? "HELD_SWAPS clear" : "INT_STATUS.SWAP_HELD W1C", offset,
+                       counter ? "HELD_SWAPS nonzero" : "SWAP_HELD", value));
+        if (counter) begin
+          if (value && offset > last_count_set) last_count_set = offset;
+          if (!value && offset < first_count_clear) first_count_clear = offset;
+        end else begin
+          if (value && offset > last_bit_set) last_bit_set = offset;
+          if (!value && offset < first_bit_clear) first_bit_clear = offset;
+        end
+      end
+    end
+    note($sformatf("SWAP_HELD kept up to offset %0d, HELD_SWAPS kept up to offset %0d",
+                   last_bit_set, last_count_set));
+    if (last_bit_set >= first_bit_clear || last_count_set >= first_count_clear) begin
+      fail("results are not monotonic in the offset");
+    end
+    if (last_bit_set != last_count_set + 1) begin
+      fail($sformatf("SWAP_HELD kept up to offset %0d and HELD_SWAPS up to %0d; in the cycle of the request the bit must stay set and the cleared counter read 0",
+                     last_bit_set, last_count_set));
+    end
+  endtask
+
+  // ------------------------------------------------------------------
   // FOLDS and STATUS
   // ------------------------------------------------------------------
 
@@ -1198,6 +1280,7 @@
       "rep_apply_rearm": test_rep_apply_rearm();
       "rep_apply_weight_zero": test_rep_apply_weight_zero();
       "rep_apply_held": test_rep_apply_held();
+      "rep_held_race": test_rep_held_race();
       "rep_tuple_alias": test_rep_tuple_alias();
       "rep_apply_drain_end": test_rep_apply_drain_end();
       "rep_marker_same_key": test_rep_marker_same_key();
