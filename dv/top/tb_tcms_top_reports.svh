@@ -1038,6 +1038,82 @@
     end
   endtask
 
+  // One eviction from a full filter, with a W1C of INT_STATUS.FILTER_EVICT or a
+  // clear of FILTER_EVICTIONS placed k cycles after the update is accepted
+  task automatic rep_evict_race(bit counter, int unsigned k, output int offset, output bit value);
+    logic [31:0] data;
+    longint unsigned accepted_before;
+    accepted_before = accepted_total;
+    fork
+      push(0, rng.key(), 16'h1);
+      begin
+        cycles(k);
+        if (counter) apb_write(RegFilterEvictions, 0);
+        else apb_write(RegIntStatus, 32'(1 << IntFilterEvict));
+      end
+    join
+    wait_lanes_empty();
+    if (accepted_total != accepted_before + 1) fail("one update expected");
+    offset = int'(apb_done_cycle) - int'(last_accept_cycle);
+    cycles(40);
+    if (counter) begin
+      apb_read(RegFilterEvictions, data);
+      value = data != 0;
+    end else begin
+      apb_read(RegIntStatus, data);
+      value = data[IntFilterEvict];
+    end
+    settle();
+
+    // Clear both once quiet, so the mirrors agree again
+    apb_write(RegIntStatus, 32'h1F);
+    apb_write(RegFilterEvictions, 0);
+  endtask
+
+  task automatic test_rep_evict_race();
+    top_cfg_t cfg;
+    int offset;
+    bit value;
+    int last_bit_set;
+    int first_bit_clear;
+    int last_count_set;
+    int first_count_clear;
+    cfg = random_cfg(1, 1'b0);
+    start(cfg);
+    set_gaps(0, 0);
+    for (int unsigned n = 0; n < RepFilterKeys; n++) push(0, rng.key(), 16'h1);
+    settle();
+    last_bit_set = -100;
+    first_bit_clear = 100;
+    last_count_set = -100;
+    first_count_clear = 100;
+    for (int unsigned k = 0; k < 40; k++) begin
+      for (int unsigned counter = 0; counter < 2; counter++) begin
+        rep_evict_race(counter[0], k, offset, value);
+        note($sformatf("%s %0d cycles after the acceptance: %s reads %0d",
+                       counter ? "FILTER_EVICTIONS clear" : "INT_STATUS.FILTER_EVICT W1C", offset,
+                       counter ? "FILTER_EVICTIONS nonzero" : "FILTER_EVICT", value));
+        if (counter) begin
+          if (value && offset > last_count_set) last_count_set = offset;
+          if (!value && offset < first_count_clear) first_count_clear = offset;
+        end else begin
+          if (value && offset > last_bit_set) last_bit_set = offset;
+          if (!value && offset < first_bit_clear) first_bit_clear = offset;
+        end
+      end
+    end
+    note($sformatf("FILTER_EVICT kept up to offset %0d, FILTER_EVICTIONS kept up to offset %0d",
+                   last_bit_set, last_count_set));
+    if (last_bit_set < 0 || first_count_clear > 39) fail("the sweep did not reach the eviction");
+    if (last_bit_set >= first_bit_clear || last_count_set >= first_count_clear) begin
+      fail("results are not monotonic in the offset");
+    end
+    if (last_bit_set != last_count_set + 1) begin
+      fail($sformatf("FILTER_EVICT kept up to offset %0d and FILTER_EVICTIONS up to %0d; in the cycle of the eviction the bit must stay set and the cleared counter read 0",
+                     last_bit_set, last_count_set));
+    end
+  endtask
+
   // ------------------------------------------------------------------
   // FOLDS and STATUS
   // ------------------------------------------------------------------
@@ -1280,6 +1356,7 @@
       "rep_apply_rearm": test_rep_apply_rearm();
       "rep_apply_weight_zero": test_rep_apply_weight_zero();
       "rep_apply_held": test_rep_apply_held();
+      "rep_evict_race": test_rep_evict_race();
       "rep_held_race": test_rep_held_race();
       "rep_tuple_alias": test_rep_tuple_alias();
       "rep_apply_drain_end": test_rep_apply_drain_end();
