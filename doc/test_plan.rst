@@ -225,8 +225,10 @@ The ``top_rep_*`` tests aim at rules of the interface specification that the tes
      - ``top_rep_marker_wait_merge``, ``top_rep_swap_busy_reports``
    * - Report backpressure across markers, old-epoch reports first
      - ``top_rep_report_backpressure``
-   * - A held request in the cycle of a W1C of ``INT_STATUS.SWAP_HELD`` and of a clear of ``HELD_SWAPS``, swept over the cycles around it
-     - ``top_rep_held_race``
+   * - A held request, and one filter eviction, in the cycle of a W1C of the interrupt bit and of a clear of the counter, swept over the cycles around the event. The bit must stay set one cycle later than the count does.
+     - ``top_rep_held_race``, ``top_rep_evict_race``
+   * - A request merging into a held swap sets ``INT_STATUS.SWAP_HELD`` again after it was cleared
+     - ``top_rep_merge_interrupt``
    * - ``FOLDS`` is 0 for updates sent one at a time and for distinct index tuples, ``STATUS`` in the clear, in a drain, after it and with updates offered at a disabled intake
      - ``top_rep_folds_status``
    * - Random rounds with key pools around the filter size, aliased keys, pairs in one cycle, sink holds and new sets at once or at a marker

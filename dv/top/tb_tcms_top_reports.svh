@@ -1114,6 +1114,38 @@
     end
   endtask
 
+  // A request that merges into a held swap after INT_STATUS.SWAP_HELD was cleared
+  task automatic test_rep_merge_interrupt();
+    top_cfg_t cfg;
+    logic [31:0] status;
+    cfg = random_cfg(0, 1'b0);
+    start(cfg);
+    set_ctrl(1'b1, 1'b0, 1'b1);
+    apb_write(RegIntEnable, 32'(1 << IntSwapHeld));
+    u_mem.set_latency(60, 120);
+    rep_traffic(300, 60);
+    settle();
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    wait_marker();
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    expect_reg(RegIntStatus, 32'(1 << IntSwapHeld), "INT_STATUS.SWAP_HELD after a held request",
+               32'(1 << IntSwapHeld));
+    apb_write(RegIntStatus, 32'(1 << IntSwapHeld));
+    expect_reg(RegIntStatus, 0, "INT_STATUS.SWAP_HELD after its clear", 32'(1 << IntSwapHeld));
+    if (irq !== 1'b0) fail("irq_o high after INT_STATUS.SWAP_HELD was cleared");
+    note("request merging into the held swap");
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    tick_pulse();
+    rep_status(status, "after merged requests");
+    expect_reg(RegHeldSwaps, model.reg_held_swaps, "HELD_SWAPS after merged requests");
+    expect_reg(RegIntStatus, 32'(int_status_q), "INT_STATUS after merged requests",
+               32'(1 << IntSwapHeld));
+    if (irq !== (int_status_q[IntSwapHeld] ? 1'b1 : 1'b0)) fail("irq_o does not follow SWAP_HELD");
+    u_mem.set_latency(1, 40);
+    wait_drain();
+    check_counters();
+  endtask
+
   // ------------------------------------------------------------------
   // FOLDS and STATUS
   // ------------------------------------------------------------------
@@ -1356,6 +1388,7 @@
       "rep_apply_rearm": test_rep_apply_rearm();
       "rep_apply_weight_zero": test_rep_apply_weight_zero();
       "rep_apply_held": test_rep_apply_held();
+      "rep_merge_interrupt": test_rep_merge_interrupt();
       "rep_evict_race": test_rep_evict_race();
       "rep_held_race": test_rep_held_race();
       "rep_tuple_alias": test_rep_tuple_alias();
