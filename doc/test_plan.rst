@@ -218,7 +218,7 @@ The ``top_rep_*`` tests aim at rules of the interface specification that the tes
    * - ``CMD.APPLY`` during the clear, while enabled and empty, while disabled during a drain, while a swap is held, with updates offered at a disabled intake, after weight-0 updates only, and writes after ``CMD.APPLY``
      - ``top_rep_apply_rules``, ``top_rep_apply_held``, ``top_rep_apply_offered``, ``top_rep_apply_weight_zero``
    * - ``CMD.APPLY`` at once while an earlier ``CMD.APPLY`` is pending, while reports wait at a held sink, and in the cycle of the last write response or one cycle later
-     - ``top_rep_apply_rearm``, ``top_rep_apply_reports_held``, ``top_rep_apply_drain_end``, ``top_rep_apply_drain_end_next``
+     - ``top_rep_apply_rearm``, ``top_rep_apply_rearm_clear``, ``top_rep_apply_reports_held``, ``top_rep_apply_drain_end``, ``top_rep_apply_drain_end_next``
    * - All sixteen combinations of set and cleared key-mask words, and each row seed alone, changed at a marker under traffic
      - ``top_rep_mask_words``, ``top_rep_seed_rows``
    * - Requests while a marker waits behind full queues merge into its swap, a drain that ends with reports of its epoch held

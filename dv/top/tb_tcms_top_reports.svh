@@ -547,6 +547,26 @@
     end
   endtask
 
+  // Reduced case: armed during the clear, CMD.APPLY again after it
+  task automatic test_rep_apply_rearm_clear();
+    top_cfg_t cfg;
+    apply_reset();
+    apb_write(RegThreshold, 5);
+    apb_write(RegCmd, 32'(1 << CmdApply));
+    wait_clear();
+    rep_expect_apply_pending("after CMD.APPLY during the clear");
+    apb_write(RegCmd, 32'(1 << CmdApply));
+    rep_expect_apply_pending("after CMD.APPLY while disabled, idle and empty");
+    apb_write(RegThreshold, 1);
+    set_ctrl(1'b1);
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    wait_marker();
+    for (int unsigned n = 0; n < 8; n++) push(0, flow_key(n % 2, 61), 16'h1);
+    settle();
+    wait_drain();
+    check_counters();
+  endtask
+
   // An epoch that counted only weight-0 updates
   task automatic test_rep_apply_weight_zero();
     top_cfg_t cfg_a;
@@ -1388,6 +1408,7 @@
       "rep_apply_rearm": test_rep_apply_rearm();
       "rep_apply_weight_zero": test_rep_apply_weight_zero();
       "rep_apply_held": test_rep_apply_held();
+      "rep_apply_rearm_clear": test_rep_apply_rearm_clear();
       "rep_merge_interrupt": test_rep_merge_interrupt();
       "rep_evict_race": test_rep_evict_race();
       "rep_held_race": test_rep_held_race();
