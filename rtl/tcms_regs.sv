@@ -377,7 +377,7 @@ module tcms_regs
       end
       if (apply_write && !apply_now) begin
         apply_pending_q <= 1'b1;
-      end else if (apply_at_marker) begin
+      end else if (apply_now || apply_at_marker) begin
         apply_pending_q <= 1'b0;
       end
 
