@@ -272,7 +272,7 @@ A swap is requested by any of these sources:
 
 Requests from several sources in one cycle make one swap. The timer counts clock cycles while ``CTRL.ENABLE`` and ``CTRL.TIMER_EN`` are both 1, and holds its count otherwise. It restarts from 0 when a swap marker is taken and when it raises a request, and it raises a request when it has counted ``PERIOD`` cycles. ``PERIOD`` holds a value from 40,000 to 20,000,000 cycles (100 us to 50 ms at 400 MHz). A write outside that range stores the nearest limit. A new ``PERIOD`` applies at once to the running count, so a count already at or past it raises a request in the next cycle in which the timer runs.
 
-A swap is in progress from the cycle its marker is taken until its drain has received its last write response and its marker has passed the reporter. A request that arrives after a swap has been requested but before its marker is taken merges into that swap and is not counted. A request that arrives while a swap is in progress, or during the memory clear after reset, is held. It sets ``STATUS.HELD`` and ``INT_STATUS.SWAP_HELD`` and increments ``HELD_SWAPS``. Further requests while a swap is held merge into it and increment ``HELD_SWAPS`` too. The held swap starts in the cycle after the swap in progress ends.
+A swap is in progress from the cycle its marker is taken through the cycle in which its drain receives its last write response, and until its marker has passed the reporter. A request that arrives after a swap has been requested but before its marker is taken merges into that swap and is not counted. A request that arrives while a swap is in progress, or during the memory clear after reset, is held. It sets ``STATUS.HELD`` and ``INT_STATUS.SWAP_HELD`` and increments ``HELD_SWAPS``. Further requests while a swap is held merge into it and increment ``HELD_SWAPS`` too. The held swap starts in the cycle after the swap in progress ends.
 
 The marker
 ----------
@@ -285,7 +285,7 @@ Epoch configuration
 The key mask, ``MODE``, the four seeds and ``THRESHOLD`` form the epoch configuration. You write them into pending registers, which read back what you wrote. The values in use change only as one set:
 
 * When a marker is taken and ``CMD.APPLY`` has been written since the last marker, the whole pending set becomes the configuration of the new epoch, and ``STATUS.APPLY_PENDING`` clears. Without ``CMD.APPLY`` the new epoch keeps the current configuration. This lets you write several registers without a swap splitting them.
-* When you write ``CMD.APPLY`` while ``CTRL.ENABLE`` is 0, the block is idle and the active copy has counted no update since it was last cleared, the pending set takes effect at once and ``STATUS.APPLY_PENDING`` does not rise.
+* When you write ``CMD.APPLY`` while ``CTRL.ENABLE`` is 0, the block is idle and the active copy has counted no update since it was last cleared, the pending set takes effect at once and ``STATUS.APPLY_PENDING`` reads 0 afterwards, also where an earlier ``CMD.APPLY`` was still pending.
 
 A write to a pending register, or to ``CMD.APPLY``, in the same cycle as a marker is taken belongs to the next marker. After reset the configuration in use is the reset value of the pending registers: all mask bits set, packet mode, seeds 0 and threshold 0 (no reports).
 
@@ -460,7 +460,7 @@ The APB4 slave is 32 bits wide with 12 address bits. It completes every transfer
      - 0
      - Write responses other than OKAY
 
-Counters marked RC are 32 bits, wrap around, and are cleared by a write of any value. ``irq_o`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. ``STATUS.IDLE`` is 1 when no update is in the block, no swap is in progress and the clear has finished.
+Counters marked RC are 32 bits, wrap around, and are cleared by a write of any value. ``irq_o`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. ``STATUS.IDLE`` is 1 when no update is in the block, no swap is in progress and the clear has finished. An update is in the block from its acceptance until its report, if it has one, has been transferred on ``m_axis``. The block is idle, for ``CMD.APPLY``, exactly when ``STATUS.IDLE`` is 1.
 
 The register header for software is ``sw/tcms_regs.h``.
 
@@ -497,6 +497,8 @@ Where requests meet
      - One report, for the first
    * - A held swap when the swap in progress ends
      - The held swap starts in the next cycle
+   * - ``CMD.APPLY`` while disabled, in the cycle of a drain's last write response
+     - Waits for the next marker, because the swap is still in progress in that cycle
 
 Measured figures
 ================

@@ -463,9 +463,12 @@ module tb_tcms_top;
           swap_request("CMD.SWAP", cmd_marker_delay);
         end
         if (pwdata[CmdApply]) begin
+          // A report still waiting counts as an update in the block, and the swap is in
+          // progress through the cycle of its last write response
           model.apply(
               !ctrl_enable() && model.updates_in_epoch == 0 && !model.swap_busy &&
-                      clear_done && !marker_watch);
+                      clear_done && !marker_watch && model.expected_reports.size() == 0 &&
+                      drain_last_b_cycle != cycle);
         end
       end
       RegIntStatus: int_w1c = pwdata[IntBits-1:0];
