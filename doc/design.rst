@@ -581,7 +581,7 @@ The test enable of every gate (``test_en_i``) is tied to 0, because the block ha
 
 The gated clocks are formed from ``clk_i`` by continuous logic only, so a gated register samples the value that a register on ``clk_i`` held before the edge. The simulation model (``rtl/model/ICGx1_ASAP7_75t_R.sv``) is a latch and an AND. The formal proofs read ``formal/ICGx1_ASAP7_75t_R.sv`` instead, which passes the clock through. That is sound because the proof engine clocks every register in every step and every gated register still tests its own enable.
 
-Synthesis keeps the instantiated gates although the platform's list of cells not to use bars clock gates from its own mapping, and it times each gate's enable against the rising edge of ``clk_i`` (clock-gating setup check). ``make synth`` reports 427 gates in the large build, and a worst enable slack of 1,438 ps before layout. ``top_idle`` checks that no gate enable is high from 32 cycles after the last activity, beside the RAM and register enables.
+Synthesis keeps the instantiated gates although the platform's list of cells not to use bars clock gates from its own mapping, and it times each gate's enable against the rising edge of ``clk_i`` (clock-gating setup check). The large build holds 427 gates in these groups and 55 in the queue storage, 482 in all after synthesis removes the intake skid register's gate, whose enable is constant 0 because nothing stalls the skid's output. Their enables meet the clock-gating check with margin (see "Clocking and timing"). ``top_idle`` checks that no gate enable is high from 32 cycles after the last activity, beside the RAM and register enables.
 
 Clocking and timing
 ===================
@@ -608,8 +608,8 @@ A and B form the timing loop of the design. A dependent update forwards the C va
    * - Area, of which tiles, of which sequential cells
      - 180,129 µm², 142,547 µm², 11,972 µm²
    * - Worst slack, timed with an estimate of wires, clock tree and port buffers
-     - 928 ps, from ``s_axis_tvalid_i`` into the key FIFO's clock-gate enables
-   * - Period from that estimate
+     - 928 ps, from ``s_axis_tvalid_i`` (500 ps input delay) into the key FIFO's clock-gate enables
+   * - Shortest period from that estimate, input and output delays left out
      - 1,056 ps
 
 Timed as written, without the buffering that layout adds, the worst net is a tile write mask in the bank controller, where the netlist drives each half's mask to 128 tile pins from one gate. Layout buffers such nets (see "make pnr" in the README).
@@ -626,7 +626,7 @@ Shared wrappers
      - Behaviour and users
    * - ``tcms_clock_gate``
      - none
-     - Clock gate with enable ``en_i`` and test enable ``test_en_i``, mapped to ``ICGx1_ASAP7_75t_R``. Every gated register group.
+     - Clock gate with enable ``en_i`` and test enable ``test_en_i`` (tied to 0), mapped to ``ICGx1_ASAP7_75t_R``. Every gated register group and the queue storage.
    * - ``tcms_pipe_reg``
      - ``T``
      - Register with enable ``en_i`` and no reset. Every datapath register, the cache ways, the filter keys and the FIFO entries.
@@ -639,15 +639,12 @@ Shared wrappers
    * - ``tcms_skid``
      - ``T``
      - Valid-ready skid buffer with an output and a skid register, each behind its own clock gate. The intake.
-   * - ``tcms_clock_gate``
-     - none
-     - Integrated clock gate of the platform (``ICGx1_ASAP7_75t_R``), with ``test_en_i`` for scan. Queue storage.
    * - ``tcms_sync``
      - ``Width``, ``ResetValue``
      - Two-flop synchronizer with asynchronous reset. The epoch tick.
    * - ``tcms_ram_1r1w``
      - ``Depth``
-     - One read and one write port of 64-bit pair words with a half mask, a clear port (``clr_i``, ``clr_addr_i``) and the write buffer. Tiles or flops as described above. Every bank copy.
+     - One read and one write port of 64-bit pair words with a half mask, and a clear port (``clr_i``, ``clr_addr_i``). Tiles or flops as described above. Every bank copy.
    * - ``tcms_ram_1r1w_wide``
      - ``Width``, ``Depth``, ``UseTiles``
      - One read port with a held output and one write port of whole words. Tiles of 128 x 64 side by side for the width and stacked for the depth, or gated flops. The report FIFO.

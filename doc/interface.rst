@@ -503,7 +503,7 @@ Where requests meet
 Measured figures
 ================
 
-The testbench measures these figures exactly as defined here. Every SRAM access goes through the RAM wrapper ``tcms_ram_1r1w`` (ports ``re_i``, ``we_i``, ``wdata_i``, ``clr_i``) every datapath pipeline register through ``tcms_pipe_reg`` (port ``en_i``) and every clock gate through ``tcms_clock_gate`` (port ``en_i``), so a testbench can count their enables by binding to these three modules without knowing the rest of the design.
+The testbench measures these figures exactly as defined here. Every SRAM access goes through one of two RAM wrappers, ``tcms_ram_1r1w`` for the counters (ports ``re_i``, ``we_i``, ``wdata_i``, ``clr_i``) and ``tcms_ram_1r1w_wide`` for the report FIFO (ports ``re_i``, ``we_i``). Every datapath pipeline register goes through ``tcms_pipe_reg`` (port ``en_i``) and every clock gate through ``tcms_clock_gate`` (port ``en_i``), so a testbench can count their enables by binding to these modules without knowing the rest of the design. The report FIFO's RAM enables count toward the idle figure only.
 
 .. list-table::
    :header-rows: 1
@@ -518,7 +518,7 @@ The testbench measures these figures exactly as defined here. Every SRAM access 
      - RAM wrapper write enables that write a nonzero value into a written half (only the drain and the clear write zeros), counted from reset until the drain that follows the workload has ended, divided by the updates accepted in that one epoch
      - Large at most 2.0 on the Zipf workload
    * - Idle
-     - From 32 cycles after the latest of the last acceptance, the last report transfer and the last drain write response, with no swap requested, no RAM wrapper enable (read, write or clear), no ``tcms_pipe_reg`` enable and no clock-gate enable in any cycle
+     - From 32 cycles after the latest of the last acceptance, the last report transfer, the last drain write response and the last ``CMD.APPLY`` that took effect at once, with no swap requested, no RAM wrapper enable (read, write or clear), no ``tcms_pipe_reg`` enable and no clock-gate enable in any cycle
      - Holds, also after a timer swap while idle
    * - Drain cycles
      - From the first ``m_axi_awvalid_o`` of a drain to the handshake of its last write response, with 200 ns response latency and no backpressure
