@@ -98,7 +98,7 @@ Second review
    * - A swap falls between software's writes of the four key mask words, and the epoch runs with a mask that nobody configured.
      - Serious
      - ``CMD.APPLY`` marks the pending set complete. A marker copies the set only when it is applied.
-     - ``top_cfg_marker`` checks ``CMD.APPLY`` at and around the marker. A test that splits the four mask writes by a swap without ``CMD.APPLY`` is not written yet
+     - ``top_cfg_marker`` (``CMD.APPLY`` at and around the marker), ``top_cfg_split_apply`` and ``top_cfg_split_apply_small`` (two mask words, a swap from each source without ``CMD.APPLY``, then the rest and ``CMD.APPLY``)
    * - Cache tags looked up in P go stale when an update in I allocates the way, and the younger update hits a line that now holds another counter.
      - Serious
      - Every update in P and in the lookahead head has its hit, miss and way corrected for each allocation, eviction and invalidation made before it issues.
@@ -107,3 +107,38 @@ Second review
      - Serious
      - A full filter replaces its oldest entry, so the report is emitted and the eviction is counted.
      - ``reporter_large``, ``reporter_formal`` (65 keys and more in one epoch)
+
+Review of the clock gating and the queue storage
+================================================
+
+The clock gates and the new queue storage changed the architecture, so they were reviewed in the same way, by a reviewer who had no part in them. No serious fault was found. The cases that held include the key FIFO bound under a credit stall with held reports, a read and a write of one report FIFO tile word in one cycle, the report head under a toggling ``m_axis_tready_i``, report order across markers, reset during a tile read, and gate enables against the enables of the registers that each gate clocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Disabled and idle, software writes a new set and ``CMD.APPLY`` 41 cycles after the last drain response. The set loads at once and opens the hash seed gate inside the idle window.
+     - Minor
+     - The idle figure of the interface counts a ``CMD.APPLY`` that takes effect at once as activity.
+     - Specification only. ``top_idle`` applies no configuration inside its windows
+   * - The interface named only the counter RAM wrapper, so a testbench written from it misses the report FIFO's tile accesses.
+     - Minor
+     - The interface names both RAM wrappers and says that the report FIFO's enables count toward the idle figure only.
+     - ``top_idle`` binds both wrappers
+   * - The design guide gave two different gate counts and slacks, and the README older synthesis figures.
+     - Minor
+     - One set of figures from one ``make synth`` run in the design guide and the README.
+     - ``make synth``
+   * - The design guide listed the clock-gate wrapper twice.
+     - Minor
+     - One row.
+     - None
+   * - The formal proofs had not been run again after the gating change, and nothing checks that a gate's enable covers the enables of its registers, which the pass-through formal model relies on.
+     - Minor
+     - ``make formal`` runs in ``make ci`` on the gated RTL. The rule is checked by reading only (every group was read in the review), and it is listed as a known issue.
+     - ``make formal``
+
