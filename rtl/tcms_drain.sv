@@ -426,7 +426,7 @@ module tcms_drain
   // Send a burst's data only after its address, so no slave has to buffer data ahead of it
   assign m_axi_wdata_o   = fifo_head[0].data;
   assign m_axi_wstrb_o   = '1;
-  assign m_axi_wlast_o   = fifo_head[0].last;
+  assign m_axi_wlast_o   = fifo_head_valid[0] && fifo_head[0].last;
   assign m_axi_wvalid_o  = fifo_head_valid[0] && (write_open_q != '0);
 
   // Response channel
