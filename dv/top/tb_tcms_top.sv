@@ -208,6 +208,7 @@ module tb_tcms_top;
   );
 
   // Count RAM and pipeline register enables
+`ifndef TCMS_NETLIST
   bind tcms_ram_1r1w tcms_ram_enable_probe u_enable_probe (
       .clk_i  (clk_i),
       .re_i   (re_i),
@@ -221,6 +222,7 @@ module tb_tcms_top;
       .clk_i(clk_i),
       .en_i (en_i)
   );
+`endif
 
   // Port rules of the report stream and the drain master
   DrainAwStable :
