@@ -1,0 +1,83 @@
+# Gate-level simulation of one synthesized build
+
+# The small build keeps the netlist and the run short
+GATESIM_BUILD ?= small
+GATESIM_TEST ?= top_smoke_small
+GATESIM_DIR = $(BUILD)/gatesim
+GATESIM_NETLIST = $(GATESIM_DIR)/tcms_top_$(GATESIM_BUILD).v
+GATESIM_SOURCES = $(wildcard rtl/*.sv rtl/*.svh) rtl/tcms_$(GATESIM_BUILD).f \
+  $(SYNTH_SCRIPT) syn/constraints.sdc
+
+# Cell models of the platform, without timing. Its sequential file also
+# defines the clock-gate cell, so the project's own model of that cell is
+# read only when the platform lacks it.
+CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATESIM_CELLS = $(sort $(wildcard $(CELL_MODEL_DIR)/*_RVT_*.v)) $(wildcard $(CELL_MODEL_DIR)/empty.v)
+GATESIM_GATE_MODEL = $(if $(shell grep -l '^module $(CLOCK_GATE_CELL)\b' $(GATESIM_CELLS) 2>/dev/null),,$(CLOCK_GATE_MODEL))
+GATESIM_LIBS = $(addprefix -v ,$(GATESIM_CELLS) $(GATESIM_GATE_MODEL) $(MACRO_MODELS))
+
+# Netlist and RTL runs. The netlist carries no packages, so the testbench
+# gets the build's configuration package and the common package.
+GATE_SIM = $(SIM) sim --timescale 1ns/1ps -nospecify +incdir+rtl \
+  rtl/tcms_cfg_pkg_$(GATESIM_BUILD).sv rtl/tcms_pkg.sv $(GATESIM_NETLIST) $(GATESIM_LIBS)
+RTL_SIM = $(SIM) sim --timescale 1ns/1ps -f rtl/tcms_$(GATESIM_BUILD).f -f rtl/sim_models.f
+GATESIM_TOP_TB = -f dv/gate/tb_tcms_top_netlist.f --top tb_tcms_top
+GATESIM_RESET_TB = -f dv/gate/tb_tcms_gate_reset.f --top tb_tcms_gate_reset
+
+# A run passes on exit 0 with its pass line and no error line
+GATESIM_JUDGE = grep -q '^TEST PASSED' $(1) && ! grep -Eq '^(ERROR|FATAL)|TEST FAILED' $(1)
+
+.PHONY: gatesim gatesim-netlist
+
+gatesim-netlist: $(GATESIM_NETLIST)
+
+$(GATESIM_NETLIST): $(GATESIM_SOURCES)
+	@mkdir -p $(GATESIM_DIR)
+	@echo "gatesim: synthesizing the $(GATESIM_BUILD) build"
+	@rm -f $@
+	@start=$$(date +%s); \
+	if ! $(call SYNTH_RUN,$(GATESIM_BUILD),$(abspath $(GATESIM_DIR))) > $(GATESIM_DIR)/synth.log 2>&1; then \
+	  echo "gatesim: synthesis failed, see $(GATESIM_DIR)/synth.log" >&2; rm -f $@; exit 1; \
+	fi; \
+	echo "gatesim: synthesis done in $$(( $$(date +%s) - start )) s"
+	@[ -s $@ ] || { echo "gatesim: synthesis wrote no netlist $@" >&2; exit 1; }
+
+# Run the netlist test, then the reset check on the netlist and on the RTL.
+# The netlist test takes its seed, DPI-C file and plusargs from the test
+# list but not its random start state, so the netlist starts unknown.
+gatesim: $(GATESIM_NETLIST)
+	@if [ ! -d "$(CELL_MODEL_DIR)" ] || [ -z "$(GATESIM_CELLS)" ]; then \
+	  echo "gatesim: no cell models in '$(CELL_MODEL_DIR)' (is FLOW_HOME set?)" >&2; exit 1; \
+	fi
+	@status=0; \
+	run() { \
+	  label=$$1; log=$(GATESIM_DIR)/$$1.log; shift; \
+	  echo "gatesim: $$label running"; \
+	  start=$$(date +%s); \
+	  echo "$$ $$*" > $$log; \
+	  "$$@" >> $$log 2>&1; code=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$code -eq 0 ] && $(call GATESIM_JUDGE,$$log); then \
+	    echo "gatesim: $$label PASS in $$seconds s"; \
+	  else \
+	    echo "gatesim: $$label FAIL (exit $$code) in $$seconds s, see $$log"; \
+	    grep -E -m 10 '^(ERROR|FATAL)|TEST FAILED' $$log; status=1; \
+	  fi; \
+	}; \
+	line=$$(awk -v name=$(GATESIM_TEST) '$$1 == name' $(TEST_LIST)); \
+	set -- $$line; \
+	if [ "$$1" != "$(GATESIM_TEST)" ] || [ "$$2" != "$(GATESIM_BUILD)" ] || [ "$$3" != tb_tcms_top ]; then \
+	  echo "gatesim: $(GATESIM_TEST) is not a tb_tcms_top test of the $(GATESIM_BUILD) build in $(TEST_LIST)" >&2; \
+	  exit 1; \
+	fi; \
+	seed=$$5; options=""; shift 6; \
+	for field in "$$@"; do \
+	  case $$field in \
+	    c=*) options="$$options $${field#c=} -sv_lib $(ZLIB_LIB)";; \
+	    +*) options="$$options $$field";; \
+	  esac; \
+	done; \
+	run netlist_$(GATESIM_TEST) $(GATE_SIM) $(GATESIM_TOP_TB) --seed $$seed $$options; \
+	run netlist_reset $(GATE_SIM) $(GATESIM_RESET_TB); \
+	run rtl_reset $(RTL_SIM) $(GATESIM_RESET_TB); \
+	exit $$status
