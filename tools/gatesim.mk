@@ -78,6 +78,6 @@ gatesim: $(GATESIM_NETLIST)
 	  esac; \
 	done; \
 	run netlist_$(GATESIM_TEST) $(GATE_SIM) $(GATESIM_TOP_TB) --seed $$seed $$options; \
-	run netlist_reset $(GATE_SIM) $(GATESIM_RESET_TB); \
-	run rtl_reset $(RTL_SIM) $(GATESIM_RESET_TB); \
+	run netlist_reset_$(GATESIM_BUILD) $(GATE_SIM) $(GATESIM_RESET_TB); \
+	run rtl_reset_$(GATESIM_BUILD) $(RTL_SIM) $(GATESIM_RESET_TB); \
 	exit $$status
