@@ -36,8 +36,8 @@ $(GATESIM_NETLIST): $(GATESIM_SOURCES)
 	@echo "gatesim: synthesizing the $(GATESIM_BUILD) build"
 	@rm -f $@
 	@start=$$(date +%s); \
-	if ! $(call SYNTH_RUN,$(GATESIM_BUILD),$(abspath $(GATESIM_DIR))) > $(GATESIM_DIR)/synth.log 2>&1; then \
-	  echo "gatesim: synthesis failed, see $(GATESIM_DIR)/synth.log" >&2; rm -f $@; exit 1; \
+	if ! $(call SYNTH_RUN,$(GATESIM_BUILD),$(abspath $(GATESIM_DIR))) > $(GATESIM_DIR)/synth_$(GATESIM_BUILD).log 2>&1; then \
+	  echo "gatesim: synthesis failed, see $(GATESIM_DIR)/synth_$(GATESIM_BUILD).log" >&2; rm -f $@; exit 1; \
 	fi; \
 	echo "gatesim: synthesis done in $$(( $$(date +%s) - start )) s"
 	@[ -s $@ ] || { echo "gatesim: synthesis wrote no netlist $@" >&2; exit 1; }
@@ -61,7 +61,7 @@ gatesim: $(GATESIM_NETLIST)
 	    echo "gatesim: $$label PASS in $$seconds s"; \
 	  else \
 	    echo "gatesim: $$label FAIL (exit $$code) in $$seconds s, see $$log"; \
-	    grep -E -m 10 '^(ERROR|FATAL)|TEST FAILED' $$log; status=1; \
+	    grep -E -m 3 '^(ERROR|FATAL)|TEST FAILED' $$log; status=1; \
 	  fi; \
 	}; \
 	line=$$(awk -v name=$(GATESIM_TEST) '$$1 == name' $(TEST_LIST)); \
