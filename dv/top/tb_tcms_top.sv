@@ -232,13 +232,13 @@ module tb_tcms_top;
       .clk_i(clk_i),
       .en_i (en_i)
   );
-`endif
 
   // Count clock-gate enables on the free-running clock
   bind tcms_clock_gate tcms_gate_enable_probe u_gate_probe (
       .clk_i(clk_i),
       .en_i (en_i)
   );
+`endif
 
   // Port rules of the report stream and the drain master
   DrainAwStable :
