@@ -465,9 +465,12 @@ module tb_tcms_top;
           swap_request("CMD.SWAP", cmd_marker_delay);
         end
         if (pwdata[CmdApply]) begin
+          // A report still waiting counts as an update in the block, and the swap is in
+          // progress through the cycle of its last write response
           model.apply(
               !ctrl_enable() && model.updates_in_epoch == 0 && !model.swap_busy &&
-                      clear_done && !marker_watch);
+                      clear_done && !marker_watch && model.expected_reports.size() == 0 &&
+                      drain_last_b_cycle != cycle);
         end
       end
       RegIntStatus: int_w1c = pwdata[IntBits-1:0];
@@ -2907,6 +2910,7 @@ module tb_tcms_top;
   endtask
 
   `include "tb_tcms_top_stress.svh"
+  `include "tb_tcms_top_reports.svh"
 
   // ------------------------------------------------------------------
   // Test selection and end checks
@@ -2982,7 +2986,7 @@ module tb_tcms_top;
       "swap_stall": test_swap_stall();
       "random_mix": test_random_mix();
       "stress": test_stress();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: test_reports(test_name);
     endcase
     if (test_name != "hash") begin
       finish_test(1'b1);
