@@ -122,6 +122,7 @@ module tb_tcms_gate_reset;
 
   int unsigned errors = 0;
   int unsigned cycle = 0;
+  int unsigned unknown_cycles[string];
 
   // Report the first failures in full and count the rest
   function automatic void fail(string text);
@@ -164,7 +165,10 @@ module tb_tcms_gate_reset;
   function automatic void check_idle_cycle(int unsigned after);
     string names;
     names = unknown_controls();
-    if (names != "") fail($sformatf("unknown after reset:%s", names));
+    if (names != "") begin
+      fail($sformatf("unknown after reset:%s", names));
+      unknown_cycles[names]++;
+    end
     if (s_tready !== '0) fail("s_axis_tready_o not low while CTRL.ENABLE is 0");
     if (after >= 2 && pready !== 1'b1) fail("pready_o not high from the second cycle after reset");
     if (!(psel && penable && !pwrite) && prdata !== '0) begin
@@ -240,6 +244,10 @@ module tb_tcms_gate_reset;
     if (data[StatusIdle] !== 1'b1) fail($sformatf("STATUS.IDLE not set after the clear (%h)", data));
     $display("reset check: STATUS %h after the clear", data);
 
+    foreach (unknown_cycles[names]) begin
+      $display("reset check: unknown after reset:%s in %0d of %0d cycles", names,
+               unknown_cycles[names], WatchCycles);
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
