@@ -38,45 +38,45 @@ module tb_tcms_gate_reset;
   always #(HalfPeriod) clk = ~clk;
 
   // Inputs, idle throughout
-  logic [Lanes-1:0]                    s_tvalid = '0;
-  logic [Lanes-1:0][            127:0] s_tdata = '0;
-  logic [Lanes-1:0][WeightWidth-1:0]   s_tuser = '0;
-  logic                                m_tready = 1'b0;
-  logic                                awready = 1'b0;
-  logic                                wready = 1'b0;
-  logic [ AxiIdWidth-1:0]              bid = '0;
-  logic [            1:0]              bresp = '0;
-  logic                                bvalid = 1'b0;
-  logic [ApbAddrWidth-1:0]             paddr = '0;
-  logic                                psel = 1'b0;
-  logic                                penable = 1'b0;
-  logic                                pwrite = 1'b0;
-  logic [           31:0]              pwdata = '0;
-  logic [            3:0]              pstrb = '0;
-  logic [            2:0]              pprot = '0;
-  logic                                epoch_tick = 1'b0;
+  logic [         Lanes-1:0]                  s_tvalid = '0;
+  logic [         Lanes-1:0][          127:0] s_tdata = '0;
+  logic [         Lanes-1:0][WeightWidth-1:0] s_tuser = '0;
+  logic                                       m_tready = 1'b0;
+  logic                                       awready = 1'b0;
+  logic                                       wready = 1'b0;
+  logic [    AxiIdWidth-1:0]                  bid = '0;
+  logic [               1:0]                  bresp = '0;
+  logic                                       bvalid = 1'b0;
+  logic [  ApbAddrWidth-1:0]                  paddr = '0;
+  logic                                       psel = 1'b0;
+  logic                                       penable = 1'b0;
+  logic                                       pwrite = 1'b0;
+  logic [              31:0]                  pwdata = '0;
+  logic [               3:0]                  pstrb = '0;
+  logic [               2:0]                  pprot = '0;
+  logic                                       epoch_tick = 1'b0;
 
   // Outputs
-  logic [Lanes-1:0]                    s_tready;
-  logic                                m_tvalid;
-  logic [ReportWidth-1:0]              m_tdata;
-  logic [ AxiIdWidth-1:0]              awid;
-  logic [AxiAddrWidth-1:0]             awaddr;
-  logic [            7:0]              awlen;
-  logic [            2:0]              awsize;
-  logic [            1:0]              awburst;
-  logic [            3:0]              awcache;
-  logic [            2:0]              awprot;
-  logic                                awvalid;
-  logic [AxiDataWidth-1:0]             wdata;
-  logic [AxiDataWidth/8-1:0]           wstrb;
-  logic                                wlast;
-  logic                                wvalid;
-  logic                                bready;
-  logic [           31:0]              prdata;
-  logic                                pready;
-  logic                                pslverr;
-  logic                                irq;
+  logic [         Lanes-1:0]                  s_tready;
+  logic                                       m_tvalid;
+  logic [   ReportWidth-1:0]                  m_tdata;
+  logic [    AxiIdWidth-1:0]                  awid;
+  logic [  AxiAddrWidth-1:0]                  awaddr;
+  logic [               7:0]                  awlen;
+  logic [               2:0]                  awsize;
+  logic [               1:0]                  awburst;
+  logic [               3:0]                  awcache;
+  logic [               2:0]                  awprot;
+  logic                                       awvalid;
+  logic [  AxiDataWidth-1:0]                  wdata;
+  logic [AxiDataWidth/8-1:0]                  wstrb;
+  logic                                       wlast;
+  logic                                       wvalid;
+  logic                                       bready;
+  logic [              31:0]                  prdata;
+  logic                                       pready;
+  logic                                       pslverr;
+  logic                                       irq;
 
   tcms_top u_dut (
       .clk_i          (clk),
@@ -183,8 +183,8 @@ module tb_tcms_gate_reset;
 
   // Read one register with no wait state, checking outputs on the way
   task automatic apb_read(logic [11:0] addr, output logic [31:0] data);
-    psel <= 1'b1;
-    paddr <= addr;
+    psel   <= 1'b1;
+    paddr  <= addr;
     pwrite <= 1'b0;
     @(posedge clk);
     penable <= 1'b1;
@@ -241,7 +241,8 @@ module tb_tcms_gate_reset;
       waited++;
     end while (data[StatusClearing] === 1'b1 && waited < ClearLimit);
     if (data[StatusClearing] !== 1'b0) fail($sformatf("STATUS.CLEARING did not fall (%h)", data));
-    if (data[StatusIdle] !== 1'b1) fail($sformatf("STATUS.IDLE not set after the clear (%h)", data));
+    if (data[StatusIdle] !== 1'b1)
+      fail($sformatf("STATUS.IDLE not set after the clear (%h)", data));
     $display("reset check: STATUS %h after the clear", data);
 
     foreach (unknown_cycles[names]) begin
