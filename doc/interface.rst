@@ -272,7 +272,7 @@ A swap is requested by any of these sources:
 
 Requests from several sources in one cycle make one swap. The timer counts clock cycles while ``CTRL.ENABLE`` and ``CTRL.TIMER_EN`` are both 1, and holds its count otherwise. It restarts from 0 when a swap marker is taken and when it raises a request, and it raises a request when it has counted ``PERIOD`` cycles. ``PERIOD`` holds a value from 40,000 to 20,000,000 cycles (100 us to 50 ms at 400 MHz). A write outside that range stores the nearest limit. A new ``PERIOD`` applies at once to the running count, so a count already at or past it raises a request in the next cycle in which the timer runs.
 
-A swap is in progress from the cycle its marker is taken through the cycle in which its drain receives its last write response, and until its marker has passed the reporter. A request that arrives after a swap has been requested but before its marker is taken merges into that swap and is not counted. A request that arrives while a swap is in progress, or during the memory clear after reset, is held. It sets ``STATUS.HELD`` and ``INT_STATUS.SWAP_HELD`` and increments ``HELD_SWAPS``. Further requests while a swap is held merge into it and increment ``HELD_SWAPS`` too. The held swap starts in the cycle after the swap in progress ends.
+A swap is in progress from the cycle its marker is taken through the cycle in which its drain receives its last write response, and until its marker has passed the reporter. A request that arrives after a swap has been requested but before its marker is taken merges into that swap and is not counted. A request that arrives while a swap is in progress, or during the memory clear after reset, is held. It sets ``STATUS.HELD`` and ``INT_STATUS.SWAP_HELD`` and increments ``HELD_SWAPS``. Further requests while a swap is held merge into it and increment ``HELD_SWAPS`` too. Requests from several sources in one cycle count once. The held swap starts in the cycle after the swap in progress ends.
 
 The marker
 ----------
@@ -298,7 +298,7 @@ The image is written in ascending address order in INCR bursts of 16 beats of 16
 
 The drain ends in the cycle of the last write response handshake. From the next cycle ``LAST_EPOCH`` holds the number of the epoch that was drained, ``INT_STATUS.DRAIN_DONE`` is set, and ``STATUS.IMAGE_BAD`` tells whether any response of this drain was not OKAY.
 
-A response other than OKAY does not stop the drain. In the cycle of its handshake it increments ``DRAIN_ERRORS``, sets ``INT_STATUS.DRAIN_ERR`` and sets ``STATUS.IMAGE_BAD`` for this drain. If ``INT_STATUS.DRAIN_ERR`` was 0 before, the burst's address is captured in ``DRAIN_ERR_ADDR_HI`` and ``DRAIN_ERR_ADDR_LO``, so these hold the first failing address since you last cleared the interrupt bit.
+A response other than OKAY does not stop the drain. In the cycle of its handshake it increments ``DRAIN_ERRORS`` and sets ``INT_STATUS.DRAIN_ERR``, and it marks the image of this drain bad, which ``STATUS.IMAGE_BAD`` shows once the drain has ended. If ``INT_STATUS.DRAIN_ERR`` was 0 before, the burst's address is captured in ``DRAIN_ERR_ADDR_HI`` and ``DRAIN_ERR_ADDR_LO``, so these hold the first failing address since you last cleared the interrupt bit.
 
 Reports
 =======
@@ -448,7 +448,7 @@ The APB4 slave is 32 bits wide with 12 address bits. It completes every transfer
      - ``REPORTS``
      - RC
      - 0
-     - Reports emitted
+     - Reports emitted, counted when a report is queued for ``m_axis``, which can be before its transfer
    * - 0x094
      - ``FILTER_EVICTIONS``
      - RC
