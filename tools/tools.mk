@@ -55,3 +55,4 @@ COV_C = $(VSIM_TEST_C)
 COV_RUN = $(VSIM_TEST_RUN) +verilator+coverage+file+{data}
 COV_MERGE = $(VERILATOR_COVERAGE) --write {out} {inputs}
 COV_ANNOTATE = $(VERILATOR_COVERAGE) --annotate {dir} --annotate-min 1 {data}
+include tools/pnr.mk
