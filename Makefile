@@ -22,7 +22,7 @@ include tools/tools.mk
 include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: help lint test elab model synth mutants ci versions clean
+.PHONY: help lint test elab model synth pnr pnr-unit mutants ci versions clean
 
 help:
 	@echo "Targets:"
@@ -31,6 +31,7 @@ help:
 	@echo "  elab      synthesis lint of every build"
 	@echo "  model     run the protocol models"
 	@echo "  synth     synthesize the full-size design"
+	@echo "  pnr       lay out and prove each unit of PNR_UNITS ($(PNR_UNITS))"
 	@echo "  mutants   run the mutant table"
 	@echo "  coverage  line, branch and cover-point coverage in Verilator"
 	@echo "  formal    bounded and unbounded proofs of the core (about 20 minutes, outside ci)"
@@ -100,6 +101,44 @@ synth:
 	fi
 	@mkdir -p $(BUILD)/synth
 	$(call SYNTH_RUN,large,$(abspath $(BUILD))/synth) 2>&1 | tee $(BUILD)/synth/synth_large.log
+
+# Lay out each unit alone at the large build's widths, because the whole
+# block is past the cell count that one layout run takes
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	$(PYTHON) syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt || status=1; \
+	exit $$status
+
+pnr-unit:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "pnr: FLOW_HOME does not point to the layout flow, so $(PNR_UNIT) was not laid out" >&2; exit 1; \
+	fi
+	@rm -rf $(PNR_DIR)/$(PNR_UNIT)
+	@mkdir -p $(PNR_DIR)/$(PNR_UNIT)
+	@unit_dir=$(PNR_DIR)/$(PNR_UNIT); start=$$(date +%s); \
+	echo "$(PNR_UNIT): synthesis"; \
+	if ! $(call PNR_RUN_SYNTH,$(PNR_UNIT)) > $$unit_dir/synth.log 2>&1 \
+	   || [ ! -s $$unit_dir/netlist/$(PNR_UNIT).v ]; then \
+	  echo "$(PNR_UNIT): synthesis FAILED, see $$unit_dir/synth.log"; exit 1; \
+	fi; \
+	echo "$(PNR_UNIT): layout"; \
+	if ! $(call PNR_RUN_LAYOUT,$(PNR_UNIT)) > $$unit_dir/layout.log 2>&1; then \
+	  echo "$(PNR_UNIT): layout FAILED, see $$unit_dir/layout.log"; exit 1; \
+	fi; \
+	echo "$(PNR_UNIT): reference for equivalence"; \
+	if ! $(call PNR_RUN_REF,$(PNR_UNIT)) > $$unit_dir/reference.log 2>&1; then \
+	  echo "$(PNR_UNIT): reference FAILED, see $$unit_dir/reference.log"; exit 1; \
+	fi; \
+	cp $(call PNR_ROUTED_NETLIST,$(PNR_UNIT)) $$unit_dir/equiv/in/routed.v; \
+	echo "$(PNR_UNIT): equivalence of the routed netlist"; \
+	( $(call PNR_RUN_EQUIV,$(PNR_UNIT)) ) > $$unit_dir/equiv.log 2>&1; equiv_status=$$?; \
+	echo "exit: $$equiv_status" > $$unit_dir/equiv/result.txt; \
+	echo "seconds: $$(( $$(date +%s) - start ))" > $$unit_dir/time.txt; \
+	echo "$(PNR_UNIT): done, equivalence exit $$equiv_status"; \
+	[ $$equiv_status -eq 0 ]
 
 mutants: export TCMS_SIM_TEST = $(SIM_TEST)
 mutants: export TCMS_SIM_TEST_PARAM = $(SIM_TEST_PARAM)

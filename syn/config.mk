@@ -1,0 +1,52 @@
+# Layout of one unit of the large build for ASAP7
+#
+# PNR_UNIT selects the unit, PNR_NETLIST is its synthesized netlist and
+# PNR_ROOT the repository.
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+
+# Sources, for synthesis
+PNR_FILE_LIST = $(PNR_ROOT)/rtl/tcms_large.f
+export VERILOG_FILES        = $(addprefix $(PNR_ROOT)/,$(filter rtl/%.sv,$(shell cat $(PNR_FILE_LIST))))
+export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
+export VERILOG_DEFINES      = -DSYNTHESIS
+export SYNTH_NETLIST_FILES  = $(PNR_NETLIST)
+export SDC_FILE             = $(PNR_ROOT)/syn/constraints.sdc
+
+# Slow and fast corners, each with the register-file tile
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Register-file tiles, placed as macros
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# The platform's list without ICGx1, which the clock-gate wrapper
+# instantiates. Override is needed because the platform sets the list after
+# this file is read.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* \
+  ICGx2_ASAP7_75t_R ICGx2p67DC_ASAP7_75t_R ICGx3_ASAP7_75t_R \
+  ICGx4_ASAP7_75t_R ICGx4DC_ASAP7_75t_R ICGx5_ASAP7_75t_R \
+  ICGx5p33DC_ASAP7_75t_R ICGx6p67DC_ASAP7_75t_R ICGx8DC_ASAP7_75t_R
+
+# Time the resets once they are buffered
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/reset_delays.tcl
+
+# Per-corner figures for the summary
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/unit_report.tcl
+
+# Floorplan
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+ifeq ($(PNR_UNIT),tcms_bank)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.50
+else
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY    = 0.60
+endif
