@@ -40,12 +40,18 @@ export PRE_CTS_TCL = $(PNR_ROOT)/syn/reset_delays.tcl
 # Per-corner figures for the summary
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/unit_report.tcl
 
-# Floorplan
+# Floorplan. The scoreboard stages have over 2,000 ports each, so their pins
+# take every track and their cores are less dense.
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 ifeq ($(PNR_UNIT),tcms_bank)
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY    = 0.50
+export CORE_UTILIZATION    = 30
+export PLACE_DENSITY       = 0.50
+export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/macro_placement.tcl
+else ifneq ($(filter tcms_sb_match tcms_sb_issue,$(PNR_UNIT)),)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
 else
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.60

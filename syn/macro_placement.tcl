@@ -1,0 +1,97 @@
+# Tile placement
+
+# Stack the tiles two high in columns, and turn each pair of columns so that
+# their pin edges face one channel of standard cells. Pairs repeat every
+# 43.2 um, eight pitches of the M5 power straps, so every pair sits alike on
+# the grid. A pin edge 0.4 um from a strap left 100 violations there.
+set channel_width 20.0
+set pair_pitch 43.2
+set stack_gap 4.0
+set stack 2
+
+# The tile's M4 pins end 24 nm short of its M4 supply stripes. A via from an
+# M5 track that lies on the inner half of a pin breaks the spacing to the
+# stripe, and the router left hundreds of such violations. Each tile is
+# therefore moved so that an M5 track lies 12 nm outside its pin edge.
+set access_layer M5
+set track_outside 0.012
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_x [expr {double([$core xMin]) / $dbu}]
+set core_y [expr {double([$core yMin]) / $dbu}]
+set core_width [expr {double([$core dx]) / $dbu}]
+set core_height [expr {double([$core dy]) / $dbu}]
+
+set tech [ord::get_db_tech]
+set track_grid [$block findTrackGrid [$tech findLayer $access_layer]]
+set track_x [$track_grid getGridX]
+set track_origin [lindex $track_x 0]
+set track_pitch [expr {[lindex $track_x 1] - $track_origin}]
+set track_step [expr {round($track_outside * $dbu)}]
+
+# Move x (dbu) down to the nearest value that is congruent to target
+proc snap_to_track {x target pitch} {
+  set offset [expr {(($x - $target) % $pitch + $pitch) % $pitch}]
+  return [expr {$x - $offset}]
+}
+
+# Collect the tiles in name order, so each copy's tiles share a pair
+set tiles [list]
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend tiles [$inst getName]
+  }
+}
+set tiles [lsort -dictionary $tiles]
+if {[llength $tiles] == 0} {
+  return
+}
+
+set master [[$block findInst [lindex $tiles 0]] getMaster]
+set tile_width [expr {double([$master getWidth]) / $dbu}]
+set tile_height [expr {double([$master getHeight]) / $dbu}]
+set columns [expr {([llength $tiles] + $stack - 1) / $stack}]
+set pairs [expr {($columns + 1) / 2}]
+
+# Center the pairs in the core
+set pair_width [expr {2 * $tile_width + $channel_width}]
+set total_width [expr {($pairs - 1) * $pair_pitch + $pair_width}]
+set total_height [expr {$stack * $tile_height + ($stack - 1) * $stack_gap}]
+set start_x [expr {$core_x + ($core_width - $total_width) / 2}]
+set start_y [expr {$core_y + ($core_height - $total_height) / 2}]
+if {$start_x < $core_x || $start_y < $core_y} {
+  error "the tiles need a core of at least $total_width by $total_height um"
+}
+
+# Place the left column of a pair mirrored, so its pins face right
+set index 0
+foreach name $tiles {
+  set column [expr {$index / $stack}]
+  set row [expr {$index % $stack}]
+  set pair [expr {$column / 2}]
+  set pair_x [expr {$start_x + $pair * $pair_pitch}]
+  if {$column % 2 == 0} {
+    set x $pair_x
+    set orientation MY
+  } else {
+    set x [expr {$pair_x + $tile_width + $channel_width}]
+    set orientation R0
+  }
+  set y [expr {$start_y + $row * ($tile_height + $stack_gap)}]
+
+  # Put the pin edge beside an access track, and the pins on M4 tracks
+  set x_dbu [expr {round($x * $dbu)}]
+  set width_dbu [$master getWidth]
+  if {$orientation eq "R0"} {
+    set x_dbu [snap_to_track $x_dbu [expr {$track_origin + $track_step}] $track_pitch]
+  } else {
+    set edge [snap_to_track [expr {$x_dbu + $width_dbu}] [expr {$track_origin - $track_step}] $track_pitch]
+    set x_dbu [expr {$edge - $width_dbu}]
+  }
+  set y_dbu [snap_to_track [expr {round($y * $dbu)}] 0 $track_pitch]
+  set location [list [expr {double($x_dbu) / $dbu}] [expr {double($y_dbu) / $dbu}]]
+  place_macro -macro_name $name -location $location -orientation $orientation -exact
+  incr index
+}
