@@ -11,10 +11,14 @@ set stack 2
 
 # The tile's M4 pins end 24 nm short of its M4 supply stripes. A via from an
 # M5 track that lies on the inner half of a pin breaks the spacing to the
-# stripe, and the router left hundreds of such violations. Each tile is
-# therefore moved so that an M5 track lies 12 nm outside its pin edge.
+# stripe, and so does an M4 line end on the M4 grid within 12 nm inside the
+# pin edge. The router left a hundred or more violations at every such
+# column. Each tile is therefore moved so that an M5 track lies 12 nm outside
+# its pin edge and no M4 grid line lies just inside it.
 set access_layer M5
+set pin_layer M4
 set track_outside 0.012
+set line_end_clearance 0.012
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -25,16 +29,44 @@ set core_width [expr {double([$core dx]) / $dbu}]
 set core_height [expr {double([$core dy]) / $dbu}]
 
 set tech [ord::get_db_tech]
-set track_grid [$block findTrackGrid [$tech findLayer $access_layer]]
-set track_x [$track_grid getGridX]
+set track_x [[$block findTrackGrid [$tech findLayer $access_layer]] getGridX]
 set track_origin [lindex $track_x 0]
 set track_pitch [expr {[lindex $track_x 1] - $track_origin}]
+set grid_x [[$block findTrackGrid [$tech findLayer $pin_layer]] getGridX]
+set grid_origin [lindex $grid_x 0]
+set grid_pitch [expr {[lindex $grid_x 1] - $grid_origin}]
 set track_step [expr {round($track_outside * $dbu)}]
+set clearance [expr {round($line_end_clearance * $dbu)}]
+
+proc modulo {value pitch} {
+  return [expr {($value % $pitch + $pitch) % $pitch}]
+}
 
 # Move x (dbu) down to the nearest value that is congruent to target
 proc snap_to_track {x target pitch} {
-  set offset [expr {(($x - $target) % $pitch + $pitch) % $pitch}]
-  return [expr {$x - $offset}]
+  return [expr {$x - [modulo [expr {$x - $target}] $pitch]}]
+}
+
+# Check a pin edge whose pins lie on the side given by direction (1 or -1)
+proc pin_edge_fits {edge direction} {
+  global track_origin track_pitch grid_origin grid_pitch track_step clearance
+  if {[modulo [expr {$edge - $direction * $track_step - $track_origin}] $track_pitch] != 0} {
+    return 0
+  }
+  set inside [modulo [expr {$direction * ($grid_origin - $edge)}] $grid_pitch]
+  return [expr {$inside >= $clearance}]
+}
+
+# Move a pin edge down to the nearest position that fits
+proc fit_pin_edge {edge direction} {
+  global track_pitch grid_pitch
+  set limit [expr {$edge - 4 * $track_pitch * $grid_pitch}]
+  for {set x $edge} {$x > $limit} {incr x -1} {
+    if {[pin_edge_fits $x $direction]} {
+      return $x
+    }
+  }
+  error "no position near $edge fits the tile pins"
 }
 
 # Collect the tiles in name order, so each copy's tiles share a pair
@@ -85,10 +117,9 @@ foreach name $tiles {
   set x_dbu [expr {round($x * $dbu)}]
   set width_dbu [$master getWidth]
   if {$orientation eq "R0"} {
-    set x_dbu [snap_to_track $x_dbu [expr {$track_origin + $track_step}] $track_pitch]
+    set x_dbu [fit_pin_edge $x_dbu 1]
   } else {
-    set edge [snap_to_track [expr {$x_dbu + $width_dbu}] [expr {$track_origin - $track_step}] $track_pitch]
-    set x_dbu [expr {$edge - $width_dbu}]
+    set x_dbu [expr {[fit_pin_edge [expr {$x_dbu + $width_dbu}] -1] - $width_dbu}]
   }
   set y_dbu [snap_to_track [expr {round($y * $dbu)}] 0 $track_pitch]
   set location [list [expr {double($x_dbu) / $dbu}] [expr {double($y_dbu) / $dbu}]]

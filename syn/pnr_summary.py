@@ -120,6 +120,7 @@ def main():
     parser.add_argument("build_dir", type=Path, help="folder of the unit layouts")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
 
     header = ("unit", "cells", "area um2", "routed", "DRC",
               "WC setup", "WC hold", "BC setup", "BC hold",
