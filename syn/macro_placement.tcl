@@ -2,8 +2,8 @@
 
 # Stack the tiles two high in columns, and turn each pair of columns so that
 # their pin edges face one channel of standard cells. Pairs repeat every
-# 43.2 um, eight pitches of the M5 power straps, so every pair sits alike on
-# the grid. A pin edge 0.4 um from a strap left 100 violations there.
+# 43.2 um, eight pitches of the M5 power straps, so every pair meets the
+# power grid alike.
 set channel_width 20.0
 set pair_pitch 43.2
 set stack_gap 4.0
