@@ -25,6 +25,7 @@ def parse_unit_report(path):
         "routed_nets": re.compile(r"^routed nets: (\d+)$"),
         "cells": re.compile(r"^cells: (\d+)$"),
         "macros": re.compile(r"^macros: (\d+)$"),
+        "clock_gates": re.compile(r"^clock gates: (\d+)$"),
         "area": re.compile(r"^area um2: ([0-9.]+)$"),
     }
     slack = re.compile(r"^corner (\w+) (setup|hold) worst (-?[0-9.]+) total (-?[0-9.]+)$")
@@ -141,7 +142,8 @@ def main():
             total = figures[f"{corner}_{check}_total"]
             return f"{min(worst, 0.0):.0f}/{total:.0f} ({worst:.0f})"
 
-        row = (unit, f"{figures['cells']:.0f} ({figures['macros']:.0f} macros)",
+        row = (unit, f"{figures['cells']:.0f} ({figures['macros']:.0f} macros, "
+               f"{figures['clock_gates']:.0f} clock gates)",
                f"{figures['area']:.0f}",
                f"{figures['routed_nets']:.0f}/{figures['signal_nets']:.0f}",
                str(figures["drc"]),

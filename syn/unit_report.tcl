@@ -26,6 +26,7 @@ puts $report_file "routed nets: $routed_nets"
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
+set clock_gates 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -39,10 +40,14 @@ foreach inst [$block getInsts] {
   if {[$master isBlock]} {
     incr macros
   }
+  if {[string match "ICG*" [$master getName]]} {
+    incr clock_gates
+  }
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
 }
 puts $report_file "cells: $cells"
 puts $report_file "macros: $macros"
+puts $report_file "clock gates: $clock_gates"
 puts $report_file [format "area um2: %.1f" $area]
 
 # Report slack and power per corner, in ps and W
