@@ -163,9 +163,7 @@ module tcms_drain
   logic                            b_error;
   burst_count_t                    b_count_q;
   logic         [AxiAddrWidth-1:0] b_addr_q;
-  logic                            done_q;
-  logic                            err_event_q;
-  logic         [AxiAddrWidth-1:0] err_addr_q;
+  logic                            b_last;
   logic                            image_bad_q;
 
   assign touched_flat = touched_i;
@@ -266,13 +264,22 @@ module tcms_drain
 
   // Keep the second beats until their turn
   for (genvar g = 0; g < BankGroups; g++) begin : g_hold
+    logic hold_clk;
+
     assign hold_en[g] = read_valid_q && (read_step_q.kind == BeatRead)
                       && (read_step_q.group == group_t'(g));
+
+    tcms_clock_gate u_hold_gate (
+        .clk_i    (clk_i),
+        .en_i     (hold_en[g]),
+        .test_en_i(1'b0),
+        .clk_o    (hold_clk)
+    );
 
     tcms_pipe_reg #(
         .T(beat_data_t)
     ) u_hold (
-        .clk_i(clk_i),
+        .clk_i(hold_clk),
         .en_i (hold_en[g]),
         .d_i  (read_second),
         .q_o  (hold_q[g])
@@ -350,6 +357,7 @@ module tcms_drain
   assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
   assign b_fire = m_axi_bvalid_i && m_axi_bready_o;
   assign b_error = b_fire && (m_axi_bresp_i != RespOkay);
+  assign b_last  = b_fire && (b_count_q == burst_count_t'(TotalBursts - 1));
   assign fifo_pop = {1'b0, w_fire};
 
   // Count bursts from the address handshake to the response
@@ -366,16 +374,11 @@ module tcms_drain
       write_open_q  <= '0;
       b_count_q     <= '0;
       b_addr_q      <= '0;
-      done_q        <= 1'b0;
-      err_event_q   <= 1'b0;
-      err_addr_q    <= '0;
       image_bad_q   <= 1'b0;
     end else begin
       outstanding_q <= outstanding_d;
       write_open_q  <= write_open_q + outstanding_t'(aw_fire)
                      - outstanding_t'(w_fire && m_axi_wlast_o);
-      done_q <= 1'b0;
-      err_event_q <= b_error;
 
       // Capture the base at the start
       if (drain_start_i) begin
@@ -399,13 +402,11 @@ module tcms_drain
         if (b_fire) begin
           b_count_q <= b_count_q + 1'b1;
           b_addr_q  <= b_addr_q + AxiAddrWidth'(BurstBytes);
-          if (b_count_q == burst_count_t'(TotalBursts - 1)) begin
-            busy_q <= 1'b0;
-            done_q <= 1'b1;
-          end
+        end
+        if (b_last) begin
+          busy_q <= 1'b0;
         end
         if (b_error) begin
-          err_addr_q  <= b_addr_q;
           image_bad_q <= 1'b1;
         end
       end
@@ -431,11 +432,13 @@ module tcms_drain
   // Response channel
   assign m_axi_bready_o  = busy_q;
 
-  assign drain_done_o    = done_q;
+  // Report the end and every error in the cycle of the response, so the epoch manager and the
+  // registers see them as the specification times them
+  assign drain_done_o    = b_last;
   assign busy_o          = busy_q;
-  assign err_event_o     = err_event_q;
-  assign err_addr_o      = err_addr_q;
-  assign image_bad_o     = image_bad_q;
+  assign err_event_o     = b_error;
+  assign err_addr_o      = b_addr_q;
+  assign image_bad_o     = image_bad_q || b_error;
 
   // Leave the response ID and the second FIFO port unused, because every burst has ID 0
   logic unused_ports;

@@ -41,6 +41,8 @@ module tcms_reporter
   localparam int unsigned CreditWidth = $clog2(ReportFifoDepth + 1) + 1;
   localparam int unsigned FifoCountWidth = $clog2(ReportFifoDepth) + 1;
   localparam int unsigned ReportKeyWidth = 128;
+  localparam int unsigned FlopLimitBits = 4096;
+  localparam bit ReportTiles = ReportFifoDepth * ReportWidth > FlopLimitBits;
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [FilterEntries-1:0] entry_mask_t;
@@ -91,6 +93,8 @@ module tcms_reporter
   logic         [NumSlots-1:0] lookup_candidate_q;
   logic                        lookup_marker_q;
   lookup_t                     lookup_q;
+  logic                        lookup_en;
+  logic                        lookup_clk;
   decide_t                     lookup_result;
 
   // Decide stage
@@ -98,6 +102,8 @@ module tcms_reporter
   logic         [NumSlots-1:0] decide_candidate_q;
   logic                        decide_marker_q;
   decide_t                     decide_q;
+  logic                        decide_en;
+  logic                        decide_clk;
   logic         [NumSlots-1:0] report;
   logic         [NumSlots-1:0] evict;
   entry_t       [NumSlots-1:0] write_entry;
@@ -119,12 +125,12 @@ module tcms_reporter
   logic                        stream_wait;
   logic         [         1:0] report_push;
   report_t                     report_data        [            2];
-  report_t                     report_head        [            2];
-  // One word leaves per cycle, so the second head is not read
+  report_t                     report_head;
+  // One word leaves per cycle, so the second valid is not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [         1:0] report_head_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [         1:0] report_pop;
+  logic                        report_pop;
   fifo_count_t                 report_count;
   fifo_count_t                 report_free;
 
@@ -186,11 +192,20 @@ module tcms_reporter
     end
   end
 
+  assign lookup_en = |in_candidate;
+
+  tcms_clock_gate u_lookup_gate (
+      .clk_i    (clk_i),
+      .en_i     (lookup_en),
+      .test_en_i(1'b0),
+      .clk_o    (lookup_clk)
+  );
+
   tcms_pipe_reg #(
       .T(lookup_t)
   ) u_lookup_reg (
-      .clk_i(clk_i),
-      .en_i (|in_candidate),
+      .clk_i(lookup_clk),
+      .en_i (lookup_en),
       .d_i  (in_lookup),
       .q_o  (lookup_q)
   );
@@ -228,11 +243,20 @@ module tcms_reporter
     end
   end
 
+  assign decide_en = |lookup_candidate_q;
+
+  tcms_clock_gate u_decide_gate (
+      .clk_i    (clk_i),
+      .en_i     (decide_en),
+      .test_en_i(1'b0),
+      .clk_o    (decide_clk)
+  );
+
   tcms_pipe_reg #(
       .T(decide_t)
   ) u_decide_reg (
-      .clk_i(clk_i),
-      .en_i (|lookup_candidate_q),
+      .clk_i(decide_clk),
+      .en_i (decide_en),
       .d_i  (lookup_result),
       .q_o  (decide_q)
   );
@@ -287,10 +311,19 @@ module tcms_reporter
   end
 
   for (genvar entry = 0; entry < FilterEntries; entry++) begin : g_entry
+    logic key_clk;
+
+    tcms_clock_gate u_key_gate (
+        .clk_i    (clk_i),
+        .en_i     (filter_write[entry]),
+        .test_en_i(1'b0),
+        .clk_o    (key_clk)
+    );
+
     tcms_pipe_reg #(
         .T(key_t)
     ) u_key_reg (
-        .clk_i(clk_i),
+        .clk_i(key_clk),
         .en_i (filter_write[entry]),
         .d_i  (filter_key_d[entry]),
         .q_o  (filter_key_q[entry])
@@ -348,10 +381,12 @@ module tcms_reporter
     end
   end
 
-  // Report FIFO, drained by the stream one word per cycle
-  tcms_fifo #(
-      .T    (report_t),
-      .Depth(ReportFifoDepth)
+  // Report FIFO, drained by the stream one word per cycle. Past 4,096 bits it
+  // is kept in register-file tiles.
+  tcms_fifo_ram #(
+      .T       (report_t),
+      .Depth   (ReportFifoDepth),
+      .UseTiles(ReportTiles)
   ) u_report_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -365,8 +400,8 @@ module tcms_reporter
   );
 
   assign m_axis_tvalid_o = report_head_valid[0];
-  assign m_axis_tdata_o  = report_head[0];
-  assign report_pop      = {1'b0, m_axis_tvalid_o && m_axis_tready_i};
+  assign m_axis_tdata_o  = report_head;
+  assign report_pop      = m_axis_tvalid_o && m_axis_tready_i;
   assign stream_wait     = m_axis_tvalid_o && !m_axis_tready_i;
 
   // Count reports, evictions and updates that will not report
@@ -383,7 +418,7 @@ module tcms_reporter
 
   // Return at most NumSlots credits a cycle and hold the rest. A cycle can
   // free every slot and pop a report as well.
-  assign credit_sum = credit_pending_q + credit_t'(quiet_total) + credit_t'(report_pop[0]);
+  assign credit_sum = credit_pending_q + credit_t'(quiet_total) + credit_t'(report_pop);
   assign credit_out_d = (credit_sum > credit_t'(NumSlots)) ? credit_t'(NumSlots) : credit_sum;
   assign credit_pending_d = credit_sum - credit_out_d;
 
