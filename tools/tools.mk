@@ -60,3 +60,6 @@ COV_ANNOTATE = $(VERILATOR_COVERAGE) --annotate {dir} --annotate-min 1 {data}
 
 # Gate-level simulation
 include tools/gatesim.mk
+
+# Layout and equivalence
+include tools/pnr.mk
