@@ -103,13 +103,15 @@ synth:
 	$(call SYNTH_RUN,large,$(abspath $(BUILD))/synth) 2>&1 | tee $(BUILD)/synth/synth_large.log
 
 # Lay out each unit alone at the large build's widths, because the whole
-# block is past the cell count that one layout run takes
+# block is past the cell count that one layout run takes, then run the
+# netlist of the small build
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 	done; \
 	$(PYTHON) syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt || status=1; \
+	$(MAKE) --no-print-directory gatesim || status=1; \
 	exit $$status
 
 pnr-unit:
