@@ -598,7 +598,7 @@ A and B form the timing loop of the design. A dependent update forwards the C va
    * - Figure
      - ``make synth``
    * - Cells
-     - 274,377
+     - 272,028
    * - Flip-flops (with asynchronous reset)
      - 38,703 (7,664)
    * - Clock gates
@@ -606,11 +606,11 @@ A and B form the timing loop of the design. A dependent update forwards the C va
    * - Register-file tiles
      - 518 (512 counter tiles and 6 report FIFO tiles)
    * - Area, of which tiles, of which sequential cells
-     - 180,129 µm², 142,547 µm², 11,972 µm²
+     - 179,903 µm², 142,547 µm², 11,972 µm²
    * - Worst slack, timed with an estimate of wires, clock tree and port buffers
-     - 928 ps, from ``s_axis_tvalid_i`` (500 ps input delay) into the key FIFO's clock-gate enables
+     - 1,011 ps, from ``paddr_i`` (500 ps input delay) to ``prdata_o``
    * - Shortest period from that estimate, input and output delays left out
-     - 1,056 ps
+     - 1,093 ps, from the A-stage issue register to the B stage
 
 Timed as written, without the buffering that layout adds, the worst net is a tile write mask in the bank controller, where the netlist drives each half's mask to 128 tile pins from one gate. Layout buffers such nets (see "make pnr" in the README).
 
