@@ -168,7 +168,8 @@ module tcms_bank
     end
 
     tcms_ram_1r1w #(
-        .Depth(PairWords)
+        .Depth    (PairWords),
+        .HalfWidth(CounterWidth)
     ) u_ram (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),

@@ -10,6 +10,10 @@ package tcms_cfg_pkg;
   localparam int unsigned CacheWays = 1;
   localparam int unsigned KeyWidth = 8;
 
+  // Datapath widths, narrow so that the proofs go deeper and a counter can saturate
+  localparam int unsigned CounterWidth = 8;
+  localparam int unsigned WeightWidth = 3;
+
   // Queue depths
   localparam int unsigned IssueQueueDepth = 4;
   localparam int unsigned KeyFifoDepth = 16;

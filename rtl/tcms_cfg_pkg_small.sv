@@ -10,6 +10,10 @@ package tcms_cfg_pkg;
   localparam int unsigned CacheWays = 4;
   localparam int unsigned KeyWidth = 128;
 
+  // Datapath widths
+  localparam int unsigned CounterWidth = 32;
+  localparam int unsigned WeightWidth = 16;
+
   // Queue depths
   localparam int unsigned IssueQueueDepth = 16;
   localparam int unsigned KeyFifoDepth = 64;

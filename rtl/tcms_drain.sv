@@ -423,19 +423,27 @@ module tcms_drain
   assign m_axi_awvalid_o = awvalid_q;
 
   // Send a burst's data only after its address, so no slave has to buffer data ahead of it
-  assign m_axi_wdata_o   = fifo_head[0].data;
-  assign m_axi_wstrb_o   = '1;
-  assign m_axi_wlast_o   = fifo_head[0].last;
-  assign m_axi_wvalid_o  = fifo_head_valid[0] && (write_open_q != '0);
+  always_comb begin
+    m_axi_wdata_o = '0;
+    for (int c = 0; c < CountersPerBeat; c++) begin
+      m_axi_wdata_o[c*ImageCounterWidth+:ImageCounterWidth] = ImageCounterWidth'(
+          fifo_head[0].data[c]
+      );
+    end
+  end
+
+  assign m_axi_wstrb_o  = '1;
+  assign m_axi_wlast_o  = fifo_head[0].last;
+  assign m_axi_wvalid_o = fifo_head_valid[0] && (write_open_q != '0);
 
   // Response channel
-  assign m_axi_bready_o  = busy_q;
+  assign m_axi_bready_o = busy_q;
 
-  assign drain_done_o    = done_q;
-  assign busy_o          = busy_q;
-  assign err_event_o     = err_event_q;
-  assign err_addr_o      = err_addr_q;
-  assign image_bad_o     = image_bad_q;
+  assign drain_done_o   = done_q;
+  assign busy_o         = busy_q;
+  assign err_event_o    = err_event_q;
+  assign err_addr_o     = err_addr_q;
+  assign image_bad_o    = image_bad_q;
 
   // Leave the response ID and the second FIFO port unused, because every burst has ID 0
   logic unused_ports;

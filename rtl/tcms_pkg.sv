@@ -3,11 +3,11 @@ package tcms_pkg;
 
   import tcms_cfg_pkg::*;
 
-  // Datapath widths
-  localparam int unsigned CounterWidth = 32;
-  localparam int unsigned WeightWidth = 16;
-  localparam int unsigned GroupWeightWidth = 19;
-  localparam int unsigned DiffWidth = 20;
+  // Datapath widths. A fold group's weight sum takes three bits more than one weight, and a
+  // counter takes 32 bits in the drained image and in a report, whatever the build's width.
+  localparam int unsigned GroupWeightWidth = WeightWidth + 3;
+  localparam int unsigned DiffWidth = GroupWeightWidth + 1;
+  localparam int unsigned ImageCounterWidth = 32;
   localparam int unsigned SeedWidth = 32;
   localparam int unsigned EpochWidth = 32;
 
@@ -182,7 +182,7 @@ package tcms_pkg;
   // Report stream word
   typedef struct packed {
     epoch_t epoch;
-    counter_t estimate;
+    logic [ImageCounterWidth-1:0] estimate;
     logic [127:0] key;
   } report_t;
 

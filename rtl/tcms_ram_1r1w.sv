@@ -4,11 +4,11 @@
 
 module tcms_ram_1r1w #(
     parameter  int unsigned Depth         = 512,
+    parameter  int unsigned HalfWidth     = 32,
     localparam int unsigned AddrWidth     = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned TileWords     = 128,
     localparam int unsigned TileAddrWidth = $clog2(TileWords),
-    localparam int unsigned Halves        = 2,
-    localparam int unsigned HalfWidth     = 32
+    localparam int unsigned Halves        = 2
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -35,6 +35,9 @@ module tcms_ram_1r1w #(
     localparam int unsigned TileSelWidth = (Tiles > 1) ? $clog2(Tiles) : 1;
 
     typedef logic [TileSelWidth-1:0] tile_sel_t;
+
+    // Tiles are 64 bits wide, so only 32-bit halves map onto them
+    `TCMS_ASSERT_INIT(TileHalfWidth_A, HalfWidth == 32)
 
     tile_sel_t                     read_tile;
     tile_sel_t                     write_tile;

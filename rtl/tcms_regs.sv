@@ -353,7 +353,7 @@ module tcms_regs
     pending_cfg           = '0;
     pending_cfg.key_mask  = key_t'({key_mask_q[3], key_mask_q[2], key_mask_q[1], key_mask_q[0]});
     pending_cfg.byte_mode = byte_mode_q;
-    pending_cfg.threshold = threshold_q;
+    pending_cfg.threshold = counter_t'(threshold_q);
     for (int r = 0; r < NumRows; r++) begin
       pending_cfg.seed[r] = seed_q[r];
     end

@@ -332,7 +332,7 @@ module tcms_reporter
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_report[slot]                   = '0;
       slot_report[slot].epoch             = epoch_q;
-      slot_report[slot].estimate          = decide_q.estimate[slot];
+      slot_report[slot].estimate          = ImageCounterWidth'(decide_q.estimate[slot]);
       slot_report[slot].key[KeyWidth-1:0] = decide_q.key[slot];
     end
     report_push    = '0;

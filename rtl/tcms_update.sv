@@ -38,6 +38,8 @@ module tcms_update
     row_counters_t victim;
   } history_t;
 
+  `TCMS_ASSERT_INIT(DiffWidthFits_A, DiffWidth < CounterWidth)
+
   // Stage A
   row_counters_t [NumSlots-1:0]              a_count;
   counter_t      [NumSlots-1:0]              a_min;
