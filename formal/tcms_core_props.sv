@@ -6,17 +6,20 @@ module tcms_core_props
   import tcms_cfg_pkg::*;
   import tcms_pkg::*;
 (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input hash_beat_t                            beat_i,
-    input result_t                               result_i,
-    input logic       [        SlotWidth:0]      credit_return_i,
-    input logic                                  active_copy_i,
-    input logic                                  flush_done_i,
-    input drain_rd_t                             drain_rd_i,
-    input counter_t   [CountersPerBeat-1:0][1:0] drain_rdata_i,
-    input drain_wr_t                             drain_wr_i,
-    input logic                                  clearing_i
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input hash_beat_t                                    beat_i,
+    input result_t                                       result_i,
+    input logic       [        SlotWidth:0]              credit_return_i,
+    input logic                                          active_copy_i,
+    input logic                                          flush_done_i,
+    input drain_rd_t                                     drain_rd_i,
+    input counter_t   [CountersPerBeat-1:0][        1:0] drain_rdata_i,
+    input drain_wr_t                                     drain_wr_i,
+    input logic                                          clearing_i,
+    // Stage A of the update engine
+    input issue_t     [       NumSlots-1:0]              a_issue_i,
+    input counter_t   [       NumSlots-1:0][NumRows-1:0] a_count_i
 );
 
   localparam int unsigned TagWidth = 32;
@@ -28,23 +31,25 @@ module tcms_core_props
 
   typedef logic [TagWidth-1:0] tag_t;
 
-  logic     [       NumSlots-1:0]      slot_used;
-  logic     [       NumSlots-1:0]      slot_present;
-  logic     [       NumSlots-1:0]      slot_marker;
-  tag_t     [       NumSlots-1:0]      slot_tag;
-  counter_t [       NumSlots-1:0]      slot_value;
-  tag_t                                result_tag;
-  logic     [               31:0]      returned;
-  logic                                model_copy;
-  logic     [               31:0]      pending;
-  logic     [               31:0]      flush_owed;
-  logic     [               31:0]      held;
-  logic                                drain_check;
-  counter_t [CountersPerBeat-1:0][1:0] drain_expect;
-  logic     [               31:0]      head_age;
-  logic     [               31:0]      flush_age;
-  logic                                model_overflow;
-  logic                                drain_same_word;
+  logic     [       NumSlots-1:0]              slot_used;
+  logic     [       NumSlots-1:0]              slot_present;
+  logic     [       NumSlots-1:0]              slot_marker;
+  tag_t     [       NumSlots-1:0]              slot_tag;
+  counter_t [       NumSlots-1:0]              slot_value;
+  logic     [       NumSlots-1:0]              a_used;
+  counter_t [       NumSlots-1:0][NumRows-1:0] a_old;
+  tag_t                                        result_tag;
+  logic     [               31:0]              returned;
+  logic                                        model_copy;
+  logic     [               31:0]              pending;
+  logic     [               31:0]              flush_owed;
+  logic     [               31:0]              held;
+  logic                                        drain_check;
+  counter_t [CountersPerBeat-1:0][        1:0] drain_expect;
+  logic     [               31:0]              head_age;
+  logic     [               31:0]              flush_age;
+  logic                                        model_overflow;
+  logic                                        drain_same_word;
 
   tcms_core_ref #(
       .TagWidth(TagWidth)
@@ -54,6 +59,7 @@ module tcms_core_props
       .beat_i         (beat_i),
       .result_marker_i(result_i.marker),
       .result_valid_i (result_i.valid),
+      .a_used_i       (a_used),
       .credit_return_i(credit_return_i),
       .flush_done_i   (flush_done_i),
       .clearing_i     (clearing_i),
@@ -64,6 +70,7 @@ module tcms_core_props
       .slot_marker_o  (slot_marker),
       .slot_tag_o     (slot_tag),
       .slot_value_o   (slot_value),
+      .a_old_o        (a_old),
       .result_tag_o   (result_tag),
       .returned_o     (returned),
       .copy_o         (model_copy),
@@ -76,6 +83,10 @@ module tcms_core_props
       .flush_age_o    (flush_age),
       .overflow_o     (model_overflow)
   );
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_a_used
+    assign a_used[s] = a_issue_i[s].valid || a_issue_i[s].marker;
+  end
 
   // Caller rules, assumed by the formal harness
   assign drain_same_word = drain_rd_i.row == drain_wr_i.row && drain_rd_i.group == drain_wr_i.group
@@ -93,11 +104,18 @@ module tcms_core_props
     `TCMS_ASSERT(EstimateMatches_A, result_i.valid[s] |-> result_i.estimate[s] == slot_value[s])
     `TCMS_ASSERT(ResultEpoch_A, slot_used[s] |-> slot_tag[s] == result_tag)
   end
+  // Counters seen at stage A, after forwarding
+  for (genvar s = 0; s < NumSlots; s++) begin : g_read
+    for (genvar r = 0; r < NumRows; r++) begin : g_row
+      `TCMS_ASSERT(ReadMatches_A,
+                   a_issue_i[s].valid && !a_issue_i[s].fold |-> a_count_i[s][r] == a_old[s][r])
+    end
+  end
   `TCMS_ASSERT(ResultMarkerAlone_A, result_i.marker |-> result_i.valid == '0)
   `TCMS_ASSERT(ModelRoom_A, !model_overflow)
 
   // Nothing lost or doubled across a swap
-  `TCMS_ASSERT(EpochCount_A, result_i.marker |-> slot_value[0] == returned)
+  `TCMS_ASSERT(EpochCount_A, result_i.marker |-> slot_value[0] == counter_t'(returned))
   `TCMS_ASSERT(ActiveCopy_A, pending == '0 |-> active_copy_i == model_copy)
   `TCMS_ASSERT(FlushDoneOwed_A, flush_done_i |-> flush_owed != '0)
   `TCMS_ASSERT(DrainMatches_A, drain_check |-> drain_rdata_i == drain_expect)
@@ -120,7 +138,9 @@ bind tcms_core tcms_core_props u_core_props (
     .drain_rd_i     (drain_rd_i),
     .drain_rdata_i  (drain_rdata_o),
     .drain_wr_i     (drain_wr_i),
-    .clearing_i     (clearing_o)
+    .clearing_i     (clearing_o),
+    .a_issue_i      (a_issue),
+    .a_count_i      (u_update.a_count)
 );
 
 bind tcms_bank tcms_bank_props u_bank_props (

@@ -12,6 +12,8 @@ module tcms_core_ref
     input  hash_beat_t                                     beat_i,
     input  logic                                           result_marker_i,
     input  logic       [       NumSlots-1:0]               result_valid_i,
+    // Updates and the marker at stage A
+    input  logic       [       NumSlots-1:0]               a_used_i,
     input  logic       [        SlotWidth:0]               credit_return_i,
     input  logic                                           flush_done_i,
     input  logic                                           clearing_i,
@@ -23,6 +25,8 @@ module tcms_core_ref
     output logic       [       NumSlots-1:0]               slot_marker_o,
     output logic       [       NumSlots-1:0][TagWidth-1:0] slot_tag_o,
     output counter_t   [       NumSlots-1:0]               slot_value_o,
+    // Counters each update at stage A must see before it applies its weight
+    output counter_t   [       NumSlots-1:0][ NumRows-1:0] a_old_o,
     // Epochs as the results show them
     output logic       [       TagWidth-1:0]               result_tag_o,
     output logic       [               31:0]               returned_o,
@@ -51,9 +55,10 @@ module tcms_core_ref
   typedef logic [31:0] count_t;
 
   typedef struct packed {
-    logic     marker;
-    tag_t     tag;
-    counter_t value;
+    logic                   marker;
+    tag_t                   tag;
+    counter_t               value;
+    counter_t [NumRows-1:0] old;
   } entry_t;
 
   // Counters of both copies and the epoch at intake
@@ -67,6 +72,7 @@ module tcms_core_ref
   entry_t                                      entry_q        [ExpectDepth];
   ptr_t                                        write_ptr_q;
   ptr_t                                        read_ptr_q;
+  ptr_t                                        a_ptr_q;
   fill_t                                       fill_q;
 
   // Epoch and credits at the result port
@@ -82,12 +88,14 @@ module tcms_core_ref
   // Intake of this cycle
   counter_t [       NumLanes-1:0][NumRows-1:0] lane_new;
   counter_t [       NumLanes-1:0]              lane_estimate;
+  counter_t [       NumLanes-1:0][NumRows-1:0] lane_old;
   ptr_t     [       NumLanes-1:0]              lane_position;
   fill_t                                       push_count;
 
   // Results of this cycle
   ptr_t     [       NumSlots-1:0]              slot_position;
   fill_t                                       pop_count;
+  fill_t                                       a_count;
   count_t                                      updates_out;
   counter_t [CountersPerBeat-1:0][        1:0] drain_expect_d;
 
@@ -136,6 +144,7 @@ module tcms_core_ref
     end
     lane_new      = new_count;
     lane_estimate = estimate;
+    lane_old      = old_count;
   end
 
   // Place the pushed entries in lane order
@@ -168,6 +177,17 @@ module tcms_core_ref
       end
       if (result_valid_i[s]) begin
         updates_out++;
+      end
+    end
+  end
+
+  // Match the slots at stage A to their entries the same way
+  always_comb begin
+    a_count = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      a_old_o[s] = entry_q[a_ptr_q+ptr_t'(a_count)].old;
+      if (a_used_i[s]) begin
+        a_count++;
       end
     end
   end
@@ -215,17 +235,19 @@ module tcms_core_ref
     end
   end
 
-  // Queue the expected results
+  // Queue the expected results. A marker's entry holds the number of updates of its epoch, cut
+  // to the counter width.
   always_ff @(posedge clk_i) begin
     if (beat_i.marker) begin
-      entry_q[write_ptr_q] <= '{marker: 1'b1, tag: push_tag_q, value: pushed_q};
+      entry_q[write_ptr_q] <= '{marker: 1'b1, tag: push_tag_q, value: pushed_q, old: '0};
     end else begin
       for (int l = 0; l < NumLanes; l++) begin
         if (beat_i.valid[l]) begin
           entry_q[write_ptr_q+lane_position[l]] <= '{
               marker: 1'b0,
               tag: push_tag_q,
-              value: lane_estimate[l]
+              value: lane_estimate[l],
+              old: lane_old[l]
           };
         end
       end
@@ -241,6 +263,7 @@ module tcms_core_ref
       pending_q     <= '0;
       write_ptr_q   <= '0;
       read_ptr_q    <= '0;
+      a_ptr_q       <= '0;
       fill_q        <= '0;
       result_tag_q  <= '0;
       returned_q    <= '0;
@@ -252,6 +275,7 @@ module tcms_core_ref
     end else begin
       write_ptr_q <= write_ptr_q + ptr_t'(push_count);
       read_ptr_q  <= read_ptr_q + ptr_t'(pop_count);
+      a_ptr_q     <= a_ptr_q + ptr_t'(a_count);
       fill_q      <= fill_q + push_count - pop_count;
 
       if (beat_i.marker) begin

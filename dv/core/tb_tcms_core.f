@@ -5,3 +5,6 @@ dv/core/tcms_core_probe.sv
 dv/core/tcms_core_credit_bfm.sv
 dv/core/tcms_core_drain_bfm.sv
 dv/core/tb_tcms_core.sv
+
+// Core properties, bound into every core
+-f formal/tcms_core_props.f
