@@ -33,8 +33,9 @@ help:
 	@echo "  synth     synthesize the full-size design"
 	@echo "  mutants   run the mutant table"
 	@echo "  coverage  line, branch and cover-point coverage in Verilator"
-	@echo "  formal    bounded and unbounded proofs of the core (about 20 minutes, outside ci)"
-	@echo "  ci        lint, test, elab, coverage and mutants, with one closing count"
+	@echo "  formal    bounded and unbounded proofs of the core, also run by ci"
+	@echo "  formal-deep  deeper proofs of the core that take too long for ci"
+	@echo "  ci        lint, test, elab, coverage, mutants and formal, with one closing count"
 	@echo "  versions  print the version of every tool"
 	@echo "  clean     remove $(BUILD)/"
 
@@ -111,7 +112,10 @@ mutants:
 	fi
 	$(PYTHON) $(MUTANT_RUNNER) --build-dir $(BUILD)/mutants --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)')
 
-# Count every test and every other check, and close with one summary line
+# Count every test, formal task and other check, and close with one summary line. The proofs run
+# in the background from the start, and the other checks share the remaining jobs with them.
+CI_JOBS := $(shell jobs=$$(( $(JOBS) - $(FORMAL_JOBS) )); [ $$jobs -ge 1 ] || jobs=1; echo $$jobs)
+
 ci:
 	@start=$$(date +%s); passed=0; failed=0; \
 	check() { \
@@ -123,9 +127,13 @@ ci:
 	  fi; \
 	}; \
 	check lint; \
+	echo "=== formal, started in the background, log in $(BUILD)/ci_formal.log"; \
+	rm -f $(BUILD)/formal_counts $(BUILD)/ci_formal.log; mkdir -p $(BUILD); \
+	$(MAKE) --no-print-directory formal FORMAL_COUNTS=$(BUILD)/formal_counts \
+	  > $(BUILD)/ci_formal.log 2>&1 & formal_pid=$$!; \
 	echo "=== test"; \
-	rm -f $(BUILD)/test_counts; mkdir -p $(BUILD); \
-	if $(MAKE) --no-print-directory test TEST_COUNTS=$(BUILD)/test_counts; then test_status=0; else test_status=1; fi; \
+	rm -f $(BUILD)/test_counts; \
+	if $(MAKE) --no-print-directory test JOBS=$(CI_JOBS) TEST_COUNTS=$(BUILD)/test_counts; then test_status=0; else test_status=1; fi; \
 	if [ -f $(BUILD)/test_counts ]; then read tests_passed tests_failed < $(BUILD)/test_counts; \
 	else tests_passed=0; tests_failed=0; fi; \
 	if [ $$test_status -ne 0 ] && [ $$tests_failed -eq 0 ]; then \
@@ -133,9 +141,18 @@ ci:
 	fi; \
 	passed=$$((passed + tests_passed)); failed=$$((failed + tests_failed)); \
 	check elab; \
-	check coverage; \
-	if [ -f $(MUTANT_RUNNER) ]; then check mutants; \
+	check "coverage JOBS=$(CI_JOBS)"; \
+	if [ -f $(MUTANT_RUNNER) ]; then check "mutants JOBS=$(CI_JOBS)"; \
 	else echo "CHECK SKIP mutants: there is no mutant table yet"; fi; \
+	echo "=== formal, waiting for the proofs"; \
+	if wait $$formal_pid; then formal_status=0; else formal_status=1; fi; \
+	cat $(BUILD)/ci_formal.log; \
+	if [ -f $(BUILD)/formal_counts ]; then read formal_passed formal_failed < $(BUILD)/formal_counts; \
+	else formal_passed=0; formal_failed=0; fi; \
+	if [ $$formal_status -ne 0 ] && [ $$formal_failed -eq 0 ]; then \
+	  echo "CHECK FAIL formal runner"; formal_failed=1; \
+	fi; \
+	passed=$$((passed + formal_passed)); failed=$$((failed + formal_failed)); \
 	echo "CI wall time: $$(( $$(date +%s) - start )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

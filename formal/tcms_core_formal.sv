@@ -9,7 +9,10 @@ module tcms_core_formal
     parameter bit          CheckSwap     = 1'b1,
     parameter bit          CheckStorage  = 1'b1,
     parameter bit          CheckProgress = 1'b1,
-    parameter int unsigned WeightBits    = 2,
+    parameter bit          CheckReads    = 1'b1,
+    parameter bit          AssumeLemmas  = 1'b1,
+    parameter bit          DrainEnable   = 1'b1,
+    parameter int unsigned WeightBits    = WeightWidth,
     // Updates and markers pushed in the whole run
     parameter int unsigned UpdateLimit   = 32'hffff_ffff,
     parameter int unsigned MarkerLimit   = 32'hffff_ffff
@@ -54,6 +57,8 @@ module tcms_core_formal
   logic       [       NumSlots-1:0]                    slot_marker;
   tag_t       [       NumSlots-1:0]                    slot_tag;
   counter_t   [       NumSlots-1:0]                    slot_value;
+  logic       [       NumSlots-1:0]                    a_used;
+  counter_t   [       NumSlots-1:0][      NumRows-1:0] a_old;
   tag_t                                                result_tag;
   logic       [               31:0]                    returned;
   logic                                                model_copy;
@@ -109,6 +114,7 @@ module tcms_core_formal
       .beat_i         (beat),
       .result_marker_i(result.marker),
       .result_valid_i (result.valid),
+      .a_used_i       (a_used),
       .credit_return_i(credit_return_i),
       .flush_done_i   (flush_done),
       .clearing_i     (clearing),
@@ -119,6 +125,7 @@ module tcms_core_formal
       .slot_marker_o  (slot_marker),
       .slot_tag_o     (slot_tag),
       .slot_value_o   (slot_value),
+      .a_old_o        (a_old),
       .result_tag_o   (result_tag),
       .returned_o     (returned),
       .copy_o         (model_copy),
@@ -131,6 +138,10 @@ module tcms_core_formal
       .flush_age_o    (flush_age),
       .overflow_o     (model_overflow)
   );
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_a_used
+    assign a_used[s] = u_core.a_issue[s].valid || u_core.a_issue[s].marker;
+  end
 
   // Push nothing in reset, no update beside a marker, and weights of WeightBits bits. Doing this
   // in logic rather than by assumptions keeps the upper weight bits constant for the solver.
@@ -175,6 +186,8 @@ module tcms_core_formal
   DrainAfterFlush_M :
   assume property (@(posedge clk_i)
       !(drain_rd_i.valid || drain_wr_i.valid) || (rst_n && !clearing && pending == '0));
+  DrainEnable_M :
+  assume property (@(posedge clk_i) DrainEnable || !(drain_rd_i.valid || drain_wr_i.valid));
   DrainReadRange_M :
   assume property (@(posedge clk_i)
       !drain_rd_i.valid || (32'(drain_rd_i.row) < NumRows
@@ -206,6 +219,35 @@ module tcms_core_formal
       assert property (@(posedge clk_i)
           !rst_n || !result.valid[s] || result.estimate[s] == slot_value[s]);
     end
+    // Every update that does not fold sees, after forwarding, the counters of the sequential
+    // model. Once shown for the earlier steps, this is assumed there, so that the solver takes
+    // the values of older updates from it. That is sound for a bounded proof, because a first
+    // failure of the property is still found with the property holding before it.
+    logic [NumSlots-1:0][NumRows-1:0] read_matches;
+    logic                             read_matched_q = 1'b1;
+    logic                             read_matched_past_q = 1'b1;
+
+    for (genvar s = 0; s < NumSlots; s++) begin : g_read
+      for (genvar r = 0; r < NumRows; r++) begin : g_row
+        assign read_matches[s][r] = !rst_n || !(u_core.a_issue[s].valid && !u_core.a_issue[s].fold)
+                                    || u_core.u_update.a_count[s][r] == a_old[s][r];
+        if (CheckReads) begin : g_check
+          ReadMatches_A :
+          assert property (@(posedge clk_i) read_matches[s][r]);
+        end
+      end
+    end
+
+    if (CheckReads && AssumeLemmas) begin : g_lemma
+      always_ff @(posedge clk_i) begin
+        read_matched_q      <= &read_matches;
+        read_matched_past_q <= read_matched_q;
+      end
+
+      ReadMatchedBefore_M :
+      assume property (@(posedge clk_i) read_matched_past_q);
+    end
+
     ResultMarkerAlone_A :
     assert property (@(posedge clk_i) !rst_n || !result.marker || result.valid == '0);
     ModelRoom_A :
@@ -224,7 +266,7 @@ module tcms_core_formal
       assert property (@(posedge clk_i) !rst_n || !slot_used[s] || slot_tag[s] == result_tag);
     end
     EpochCount_A :
-    assert property (@(posedge clk_i) !rst_n || !result.marker || slot_value[0] == returned);
+    assert property (@(posedge clk_i) !rst_n || !result.marker || slot_value[0] == counter_t'(returned));
     ActiveCopy_A :
     assert property (@(posedge clk_i) !rst_n || pending != '0 || active_copy == model_copy);
     FlushDoneOwed_A :
@@ -290,6 +332,11 @@ module tcms_core_formal
   logic bypass_seen;
   logic victim_seen;
   logic flush_write_seen;
+  logic pair_clash_seen;
+  logic victim_h2_seen;
+  logic marker_in_flight_seen;
+  logic fold_chain_seen;
+  logic saturated_seen;
 
   always_comb begin
     fold_seen           = folds != '0;
@@ -299,6 +346,10 @@ module tcms_core_formal
     bypass_seen         = 1'b0;
     victim_seen         = 1'b0;
     flush_write_seen    = 1'b0;
+    pair_clash_seen     = 1'b0;
+    victim_h2_seen      = 1'b0;
+    fold_chain_seen     = 1'b0;
+    saturated_seen      = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       for (int r = 0; r < NumRows; r++) begin
         if (u_core.issue[s].valid && !u_core.issue[s].fold) begin
@@ -309,8 +360,26 @@ module tcms_core_formal
           bypass_seen |= !u_core.issue[s].hit[r] && !u_core.issue[s].alloc[r];
         end
         victim_seen |= u_core.commit[s].valid && u_core.commit[s].victim_wb[r];
+        victim_h2_seen |= u_core.issue[s].valid && !u_core.issue[s].fold
+                          && u_core.issue[s].fwd[r].stage == FwdH2 && u_core.issue[s].fwd[r].victim;
+      end
+      pair_clash_seen |= u_core.u_scoreboard.u_issue.wait_write[s]
+                         && u_core.u_scoreboard.u_issue.match_valid_i[s]
+                         && !u_core.u_scoreboard.u_issue.head_i[s].marker;
+      saturated_seen |= result.valid[s] && result.estimate[s] == CounterMax;
+
+      // Two folds of one group pass stage A together or one after the other
+      if (u_core.a_issue[s].valid && u_core.a_issue[s].fold) begin
+        for (int t = 0; t < NumSlots; t++) begin
+          fold_chain_seen |= t < s && u_core.a_issue[t].valid && u_core.a_issue[t].fold
+                             && u_core.a_issue[t].tuple == u_core.a_issue[s].tuple;
+          fold_chain_seen |= u_core.u_update.b_valid_q[t] && u_core.u_update.b_stage[t].issue.fold
+                             && u_core.u_update.b_stage[t].issue.tuple == u_core.a_issue[s].tuple;
+        end
       end
     end
+    marker_in_flight_seen = u_core.a_issue[0].marker
+                            && (u_core.u_update.b_valid_q != '0 || u_core.u_update.c_valid_q != '0);
     for (int r = 0; r < NumRows; r++) begin
       for (int b = 0; b < BanksPerRow; b++) begin
         flush_write_seen |= u_core.flush[r][b].valid;
@@ -336,6 +405,16 @@ module tcms_core_formal
   cover property (@(posedge clk_i) rst_n && result.valid == '1);
   NewEpochResult_C :
   cover property (@(posedge clk_i) rst_n && result.valid[0] && result_tag != '0);
+  PairClash_C :
+  cover property (@(posedge clk_i) rst_n && pair_clash_seen);
+  VictimForwardH2_C :
+  cover property (@(posedge clk_i) rst_n && victim_h2_seen);
+  MarkerInFlight_C :
+  cover property (@(posedge clk_i) rst_n && marker_in_flight_seen);
+  FoldChain_C :
+  cover property (@(posedge clk_i) rst_n && fold_chain_seen);
+  Saturated_C :
+  cover property (@(posedge clk_i) rst_n && saturated_seen);
   DrainAfterSwap_C :
   cover property (@(posedge clk_i) rst_n && drain_check && result_tag != '0 && drain_expect != '0);
 
