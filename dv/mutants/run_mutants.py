@@ -15,7 +15,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mutant_table  # noqa: E402
 
-COPIED = ("rtl", "dv")
+COPIED = ("rtl", "dv", "formal")
 SEARCH_LINES = 50
 MAX_WAIVED = 2
 
