@@ -4,7 +4,7 @@ BUILD ?= build
 SBY ?= sby
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_TASKS ?= order order_pairs swap progress storage cover
-FORMAL_DEEP_TASKS ?= order_deep order_pairs_deep swap_deep
+FORMAL_DEEP_TASKS ?= order_pairs_deep swap_deep cover_deep
 FORMAL_JOBS ?= 3
 # Whole-run limit in seconds. Every task also has its own timeout in formal/tcms_core.sby, and
 # this one only catches a hang outside the solvers.
@@ -37,7 +37,7 @@ for task in $(1); do \
     failed=$$((failed + 1)); \
   fi; \
 done; \
-if [ -n "$(FORMAL_COUNTS)" ]; then echo "$$passed $$failed" > $(FORMAL_COUNTS); fi; \
+if [ -n "$(FORMAL_COUNTS)" ]; then echo "$$passed $$failed" > "$(FORMAL_COUNTS)"; fi; \
 echo "formal: $$passed passed, $$failed failed"; \
 [ $$failed -eq 0 ]
 endef

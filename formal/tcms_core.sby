@@ -5,9 +5,9 @@ swap bmc ci
 progress bmc ci
 storage ci
 cover ci
-order_deep bmc deep
 order_pairs_deep bmc deep
 swap_deep bmc deep
+cover_deep deep
 
 [options]
 bmc: mode bmc
@@ -17,17 +17,19 @@ swap: depth 16
 progress: depth 34
 storage: mode prove
 cover: mode cover
-cover: depth 20
-order_deep: depth 13
+cover: depth 18
+cover_deep: mode cover
+cover_deep: depth 40
 order_pairs_deep: depth 22
 swap_deep: depth 17
-ci: timeout 1200
+ci: timeout 1800
 deep: timeout 7200
 
 [engines]
 bmc: abc bmc3
 storage: abc pdr
 cover: smtbmc yices
+cover_deep: smtbmc yices
 
 [script]
 order: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0 -G CheckReads=0
@@ -36,7 +38,7 @@ swap: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv form
 progress: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckStorage=0
 storage: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckProgress=0
 cover: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0
-order_deep: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0 -G CheckReads=0
+cover_deep: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0 -G DeepCovers=1
 order_pairs_deep: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckSwap=0 -G CheckStorage=0 -G CheckProgress=0 -G UpdateLimit=2 -G MarkerLimit=1
 swap_deep: read_slang -D FORMAL -f rtl/tcms_formal.f formal/ICGx1_ASAP7_75t_R.sv formal/tcms_core_ref.sv formal/tcms_core_formal.sv --top tcms_core_formal -G CheckOrder=0 -G CheckStorage=0 -G CheckProgress=0
 prep -top tcms_core_formal

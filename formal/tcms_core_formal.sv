@@ -12,6 +12,8 @@ module tcms_core_formal
     parameter bit          CheckReads    = 1'b1,
     parameter bit          AssumeLemmas  = 1'b1,
     parameter bit          DrainEnable   = 1'b1,
+    // Covers that need more steps than the cover task of make ci takes
+    parameter bit          DeepCovers    = 1'b0,
     parameter int unsigned WeightBits    = WeightWidth,
     // Updates and markers pushed in the whole run
     parameter int unsigned UpdateLimit   = 32'hffff_ffff,
@@ -407,14 +409,17 @@ module tcms_core_formal
   cover property (@(posedge clk_i) rst_n && result.valid[0] && result_tag != '0);
   PairClash_C :
   cover property (@(posedge clk_i) rst_n && pair_clash_seen);
-  VictimForwardH2_C :
-  cover property (@(posedge clk_i) rst_n && victim_h2_seen);
   MarkerInFlight_C :
   cover property (@(posedge clk_i) rst_n && marker_in_flight_seen);
   FoldChain_C :
   cover property (@(posedge clk_i) rst_n && fold_chain_seen);
-  Saturated_C :
-  cover property (@(posedge clk_i) rst_n && saturated_seen);
+  if (DeepCovers) begin : g_deep_cover
+    VictimForwardH2_C :
+    cover property (@(posedge clk_i) rst_n && victim_h2_seen);
+    Saturated_C :
+    cover property (@(posedge clk_i) rst_n && saturated_seen);
+  end
+
   DrainAfterSwap_C :
   cover property (@(posedge clk_i) rst_n && drain_check && result_tag != '0 && drain_expect != '0);
 
