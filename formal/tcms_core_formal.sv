@@ -11,7 +11,6 @@ module tcms_core_formal
     parameter bit          CheckProgress = 1'b1,
     parameter bit          CheckReads    = 1'b1,
     parameter bit          AssumeLemmas  = 1'b1,
-    parameter bit          DrainEnable   = 1'b1,
     // Covers that need more steps than the cover task of make ci takes
     parameter bit          DeepCovers    = 1'b0,
     parameter int unsigned WeightBits    = WeightWidth,
@@ -188,8 +187,6 @@ module tcms_core_formal
   DrainAfterFlush_M :
   assume property (@(posedge clk_i)
       !(drain_rd_i.valid || drain_wr_i.valid) || (rst_n && !clearing && pending == '0));
-  DrainEnable_M :
-  assume property (@(posedge clk_i) DrainEnable || !(drain_rd_i.valid || drain_wr_i.valid));
   DrainReadRange_M :
   assume property (@(posedge clk_i)
       !drain_rd_i.valid || (32'(drain_rd_i.row) < NumRows
@@ -222,9 +219,10 @@ module tcms_core_formal
           !rst_n || !result.valid[s] || result.estimate[s] == slot_value[s]);
     end
     // Every update that does not fold sees, after forwarding, the counters of the sequential
-    // model. Once shown for the earlier steps, this is assumed there, so that the solver takes
-    // the values of older updates from it. That is sound for a bounded proof, because a first
-    // failure of the property is still found with the property holding before it.
+    // model. The property is assumed up to two steps back, so that the solver takes the values
+    // of older updates from it. That is sound for a bounded proof, because a first failure is
+    // still found with the property holding before it. Registered only once, the assumption
+    // masked a planted fault, because it then reached the step being checked.
     logic [NumSlots-1:0][NumRows-1:0] read_matches;
     logic                             read_matched_q = 1'b1;
     logic                             read_matched_past_q = 1'b1;
@@ -268,7 +266,8 @@ module tcms_core_formal
       assert property (@(posedge clk_i) !rst_n || !slot_used[s] || slot_tag[s] == result_tag);
     end
     EpochCount_A :
-    assert property (@(posedge clk_i) !rst_n || !result.marker || slot_value[0] == counter_t'(returned));
+    assert property (@(posedge clk_i)
+        !rst_n || !result.marker || slot_value[0] == counter_t'(returned));
     ActiveCopy_A :
     assert property (@(posedge clk_i) !rst_n || pending != '0 || active_copy == model_copy);
     FlushDoneOwed_A :
