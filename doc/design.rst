@@ -143,6 +143,14 @@ A build is selected by its file list, which compiles one file of the package ``t
      - 128
      - 128
      - 8
+   * - Counter width (``CounterWidth``)
+     - 32
+     - 32
+     - 8
+   * - Weight width (``WeightWidth``)
+     - 16
+     - 16
+     - 3
    * - Issue queue (``IssueQueueDepth``)
      - 16
      - 16

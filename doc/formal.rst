@@ -1,14 +1,18 @@
 Formal proofs
 =============
 
-SymbiYosys checks the update core (``tcms_core``) of the formal build against a sequential model. The formal build has two lanes, two rows of eight counters, four banks of two words per row and one cache way per bank. The harness ``formal/tcms_core_formal.sv`` drives every input port of the core from free solver inputs, constrains them to what a legal caller may do, and instantiates the model ``formal/tcms_core_ref.sv`` beside the core. The model applies every pushed update to its own counters of both copies in acceptance order, lane 0 first, and predicts the estimate of each result, the epoch it belongs to and the image that the drain reads. Every register of the core without a reset starts with an arbitrary value, so the proofs also show that nothing relies on initial values.
+SymbiYosys checks the update core (``tcms_core``) of the formal build against a sequential model. The formal build has two lanes, two rows of eight counters, four banks of two words per row, one cache way per bank, 8-bit counters that saturate at 255 and 3-bit weights. The large and small builds differ from it only in the parameters of their configuration packages (see the Titania-CMS design guide, section "Builds"), and their 32-bit counters and 16-bit weights are not proved. The harness ``formal/tcms_core_formal.sv`` drives every input port of the core from free solver inputs, constrains them to what a legal caller may do, and instantiates the model ``formal/tcms_core_ref.sv`` beside the core. The model applies every pushed update to its own counters of both copies in acceptance order, lane 0 first, and predicts the counters that each update must see, the estimate of each result, the epoch it belongs to and the image that the drain reads. Every register of the core without a reset starts with an arbitrary value, so the proofs also show that nothing relies on initial values.
 
-The formal front end takes only clocked assertions of one expression, so the harness states every property in that form. The file ``formal/tcms_core_props.sv`` holds the same properties as concurrent assertions for the simulator (see "Properties in simulation" below).
+The formal front end takes only clocked assertions of one expression, so the harness states every property in that form. The file ``formal/tcms_core_props.sv`` holds the same properties as concurrent assertions, and every core test runs them in the simulator (see "Properties in simulation" below).
 
 Running the proofs
 ------------------
 
-You run every proof with ``make formal``, which the top-level Makefile provides by including ``formal/formal.mk``. The target runs the tasks of ``formal/tcms_core.sby`` in parallel, six at a time, and writes one work folder per task to ``build/formal/tcms_core_<task>``. It prints one line per task and fails if any task fails, is undecided, times out or leaves no status. You select tasks with ``FORMAL_TASKS`` (for example ``make formal FORMAL_TASKS=order``) and the number of parallel tasks with ``FORMAL_JOBS``.
+You run the proofs with ``make formal``, which the top-level Makefile provides by including ``formal/formal.mk``. The target runs the tasks of ``formal/tcms_core.sby`` that are listed in ``FORMAL_TASKS``, three at a time (``FORMAL_JOBS``), and writes one work folder per task to ``build/formal/tcms_core_<task>``. It prints one line per task and a count, and it fails if any task fails, is undecided, times out or leaves no status. Every task stops at its own timeout (1,800 s), and the whole run at ``FORMAL_LIMIT`` (3,600 s). You select tasks with ``FORMAL_TASKS`` (for example ``make formal FORMAL_TASKS=order``).
+
+``make ci`` starts ``make formal`` in the background after lint, runs the tests, elaboration, coverage and mutants on the remaining jobs (``JOBS`` minus ``FORMAL_JOBS``), and then waits for the proofs. Every task counts as one check in the closing ``N passed, N failed`` line, and the log is left in ``build/ci_formal.log``.
+
+``make formal-deep`` runs the deeper tasks of ``FORMAL_DEEP_TASKS``, which take too long for ``make ci``. Each stops at 7,200 s.
 
 A counterexample is written to ``engine_0/trace.vcd`` in the work folder of its task, together with a Yosys witness file that the tools can replay.
 
@@ -25,7 +29,7 @@ Reset is asserted in step 0 only. From step 1 the solver chooses every input in 
    * - Input
      - Rule
    * - ``beat_i``
-     - Nothing is pushed in reset. A marker beat carries no update. A beat pushes no more entries than ``iq_free_o`` allows. Index tuples are free (every 3-bit index is a counter). Weights are 0 to 3, because the harness ties the upper 14 weight bits to zero.
+     - Nothing is pushed in reset. A marker beat carries no update. A beat pushes no more entries than ``iq_free_o`` allows. Index tuples are free (every 3-bit index is a counter), and so are the weights (0 to 7).
    * - ``credit_return_i``
      - At most two per cycle, and never more than the results already seen and not yet returned.
    * - ``drain_rd_i``, ``drain_wr_i``
@@ -33,21 +37,26 @@ Reset is asserted in step 0 only. From step 1 the solver chooses every input in 
    * - ``touch_clr_i``
      - Row and region in range.
 
-Some tasks also bound the number of updates and markers in the whole run (``UpdateLimit`` and ``MarkerLimit``, harness parameters).
+"Free input" below means these rules alone. The ``order_pairs`` tasks also bound the number of updates and markers in the whole run (``UpdateLimit`` and ``MarkerLimit``, harness parameters).
 
 The model
 ---------
 
-The model keeps the counters of both copies, 2 copies x 2 rows x 8 counters of 32 bits. At every push it applies the updates of the beat in lane order (each counter of the tuple becomes ``max(c, sat32(min + w))``), computes the estimate and appends it to a queue of expected results. A marker appends an entry that holds the number of updates pushed in its epoch, flips the model's active copy and starts a new epoch. Drain writes clear the addressed halves of the model's shadow copy. On the result side the model counts epochs by result markers, counts the results returned in the current epoch, and tracks credits held by the caller, markers still to be flushed and the age of the oldest outstanding entry.
+The model keeps the counters of both copies, 2 copies x 2 rows x 8 counters of 8 bits. At every push it applies the updates of the beat in lane order (each counter of the tuple becomes ``max(c, sat(min + w))``), and appends to a queue of expected results the estimate and the counters that the update found. A marker appends an entry that holds the number of updates pushed in its epoch, flips the model's active copy and starts a new epoch. Drain writes clear the addressed halves of the model's shadow copy. On the result side the model counts epochs by result markers, counts the results returned in the current epoch, and tracks credits held by the caller, markers still to be flushed and the age of the oldest outstanding entry. A second read pointer follows the updates and markers through stage A of the update engine, in the same order.
 
-The model does not look at any signal inside the core. Only the RAM, queue and credit properties and the covers name signals of the scoreboard and bank controller, by their hierarchical paths.
+The model looks at no signal inside the core except the valid and marker bits of stage A, which it needs to pair each update there with its entry. Only ``ReadMatches_A``, the RAM, queue and credit properties and the covers name other signals of the core, by their hierarchical paths.
+
+Lemma
+-----
+
+``ReadMatches_A`` compares the counters that an update sees at stage A, after forwarding, with those the model found for it. The harness also assumes that it held in every step up to two steps before the current one (``ReadMatchedBefore_M``, switched by the harness parameter ``AssumeLemmas``), so that the solver can take older values from it. That assumption cannot hide a failure in a bounded proof, because the first step in which the property fails is still reached with the property holding before it. The planted bugs below include a wrong model value that the assumption must not mask, and it fails in step 8 as expected. An earlier form, registered once instead of twice, did mask it and was dropped. ``ReadMatches_A`` is checked by ``order_pairs`` only, because with free input it made ``order`` slower without moving its depth.
 
 Proofs
 ------
 
-The depth of a bounded proof is the number of steps checked, step 0 being the reset. The first result can appear in step 10, for an update pushed in step 1, so a proof of depth ``N`` checks the results of updates pushed up to step ``N - 10``.
+The depth of a bounded proof is the number of steps checked, step 0 being the reset. The first result can appear in step 10, for an update pushed in step 1, and an update reaches stage A two steps before its result.
 
-.. list-table:: Proofs, as run by ``make formal``
+.. list-table:: Proofs run by ``make formal`` (in ``make ci``)
    :header-rows: 1
 
    * - Task
@@ -55,52 +64,199 @@ The depth of a bounded proof is the number of steps checked, step 0 being the re
      - Properties
      - Engine
      - Depth
-     - Time (s)
+     - Wall (s)
+     - CPU (s)
      - Result
    * - ``order``
-     - any
+     - free
      - results equal the model, credits in range
      - abc bmc3
-     - 13
-     - 1045
+     - 12
+     - 118
+     - 82
      - pass
    * - ``order_pairs``
      - at most 2 updates and 1 marker
-     - results equal the model, credits in range
+     - results and the counters seen at stage A equal the model, credits in range
      - abc bmc3
      - 18
-     - 438
+     - 717
+     - 582
      - pass
    * - ``swap``
-     - at most 2 updates and 1 marker
+     - free
      - nothing lost or doubled across a swap, drain image, drain reads
      - abc bmc3
-     - 18
-     - 1103
+     - 16
+     - 349
+     - 218
      - pass
    * - ``progress``
-     - at most 2 updates and 1 marker
+     - free
      - the oldest entry and the flush finish within their limits
      - abc bmc3
-     - 30
-     - 36
+     - 34
+     - 176
+     - 129
      - pass
    * - ``storage``
-     - any
+     - free
      - update reads never meet a write of their pair word, issue queue and window bounds
      - abc pdr
      - unbounded
-     - 120
+     - 513
+     - 281
      - pass
    * - ``cover``
-     - at most 3 updates and 1 marker
+     - free
      - every cover point is reached
      - smtbmc yices
      - 18
-     - 321
-     - pass, all 10 reached
+     - 385
+     - 221
+     - pass, all 13 reached
 
-Times are wall-clock times of one ``make formal`` run, which took 1,103 s with all six tasks in parallel on a shared eight-core machine. They vary with the machine's load, and an earlier run on a busier machine took 1,499 s. The CPU time of ``swap`` was 3,080 s, of which step 17 took 814 s, and that of ``order`` 2,022 s, of which step 12 took 1,000 s.
+Times are those of one ``make formal`` run on the shared eight-core machine with a load average of 19 to 22 from other work, with two tasks in parallel (``FORMAL_JOBS=2``) and ``cover`` alone beside them. The whole run took 719 s of wall time for the first five tasks. Wall time counts the front end (about a minute per task) and the waits of a loaded machine, and CPU time is the process time that SymbiYosys reports. On this machine ``order_pairs`` used 717 s of its 1,800 s, the largest share of any task.
+
+.. list-table:: Deeper proofs run by ``make formal-deep`` (outside ``make ci``)
+   :header-rows: 1
+
+   * - Task
+     - Stimulus
+     - Depth
+     - Wall (s)
+     - CPU (s)
+     - Result
+   * - ``swap_deep``
+     - free
+     - 17
+     - 1,093
+     - 826
+     - pass
+   * - ``order_pairs_deep``
+     - at most 2 updates and 1 marker
+     - 22
+     - TBD
+     - TBD
+     - TBD
+   * - ``cover_deep``
+     - free
+     - 40
+     - TBD
+     - TBD
+     - TBD
+
+These ran one at a time beside the ``make formal`` runs, on the same loaded machine. There is no deeper task for ``order`` with free input, because its depth 13 did not finish in two attempts (see "What the proofs leave out").
+
+What each window holds
+----------------------
+
+The cover task gives the first step in which each case can happen, with free input. An update that waits, forwards or folds in that step reaches stage A two or three steps later, where ``ReadMatches_A`` checks it, and its result two steps after that.
+
+.. list-table:: Cover points of the ``cover`` task
+   :header-rows: 1
+
+   * - Cover point
+     - Reached when
+     - First step
+   * - ``Fold_C``
+     - an update folds into an earlier one (at issue)
+     - 6
+   * - ``Bypass_C``
+     - an update bypasses the cache (at issue)
+     - 7
+   * - ``Hit_C``
+     - an update hits the cache (at issue)
+     - 8
+   * - ``FoldChain_C``
+     - two folds of one group pass stage A
+     - 9
+   * - ``MarkerInFlight_C``
+     - a marker passes stage A while an older update is between its read and its write
+     - 9
+   * - ``ForwardH2_C``
+     - an update forwards from the second history stage (at issue)
+     - 10
+   * - ``TwoResults_C``
+     - both result slots are valid in one cycle
+     - 10
+   * - ``PairClash_C``
+     - an update waits because its read would meet the write of its pair word four cycles ahead
+     - 11
+   * - ``NewEpochResult_C``
+     - an update of the second epoch returns
+     - 11
+   * - ``FlushWrite_C``
+     - the flush writes a dirty line into the old copy
+     - 12
+   * - ``VictimForward_C``
+     - an update forwards an evicted dirty value (at issue)
+     - 14
+   * - ``DrainAfterSwap_C``
+     - a drain read after the swap returns a nonzero image
+     - 15
+   * - ``VictimWriteBack_C``
+     - a commit writes a victim back to the RAM
+     - 16
+   * - ``VictimForwardH2_C``
+     - an update forwards an evicted dirty value from the second history stage (at issue), ``cover_deep`` only
+     - 16
+   * - ``Saturated_C``
+     - a result estimate reaches 255, ``cover_deep`` only
+     - TBD
+
+The ``cover`` task reached its 13 points in 385 s. These first steps place the named cases in the windows of the tasks as follows.
+
+.. list-table:: Cases inside each window
+   :header-rows: 1
+
+   * - Case
+     - ``order`` (12, free)
+     - ``order_pairs`` (18, 2 updates, 1 marker)
+     - ``swap`` (16, free)
+     - ``progress`` (34, free)
+   * - Fold and fold chain
+     - fold chain results in step 11
+     - fold only
+     - yes
+     - yes
+   * - Forward from C, H1 or H2
+     - no, the first such result is in step 12
+     - yes, checked at stage A by ``ReadMatches_A``
+     - yes
+     - yes
+   * - Pair-word wait at distance 4
+     - no
+     - yes, the waiting update returns by step 17
+     - yes (wait in step 11)
+     - yes
+   * - Marker between an update's read and its write
+     - the marker and the older update return, no younger update does
+     - yes
+     - yes
+     - yes
+   * - Victim write-back
+     - no
+     - yes
+     - no, first in step 16
+     - yes
+   * - Victim forward from H2
+     - no
+     - no
+     - no, first at issue in step 16
+     - yes
+   * - Two markers or more
+     - yes, pushed in steps 1 and 2
+     - no
+     - yes
+     - yes
+   * - Saturation at 255
+     - no
+     - no
+     - no
+     - no
+
+The table says where a case can happen. A task checks it only through its own properties: ``swap`` sees values only in the drained image and the epoch counts, and ``progress`` checks only the time limits of ``ResultProgress_A`` and ``FlushProgress_A``, so its long window says nothing about values.
 
 Properties
 ----------
@@ -120,21 +276,24 @@ Properties
    * - ``EstimateMatches_A``
      - order
      - Every result estimate equals the model's estimate of the same update, in acceptance order.
+   * - ``ReadMatches_A``
+     - order_pairs
+     - Every update at stage A that does not fold sees, after forwarding, the counters that the model found for it.
    * - ``ResultMarkerAlone_A``
      - order
      - A result marker comes with no update in the same cycle.
    * - ``ModelRoom_A``
      - order
-     - The model's queue of expected results never overflows. This checks the harness.
+     - The model's queue of expected results never overflows, so no check is skipped.
    * - ``CreditBound_A``
      - order
-     - The scoreboard never issues more updates than it holds credits for, and never holds more than ``ReportFifoDepth``.
+     - The scoreboard's credits cover the slots it issues and never exceed the report FIFO's depth.
    * - ``ResultEpoch_A``
      - swap
-     - Every result belongs to the epoch that it was pushed in.
+     - Every result belongs to the epoch in which its update was pushed.
    * - ``EpochCount_A``
      - swap
-     - At every result marker, the number of results returned in the closing epoch equals the number of updates pushed in it.
+     - At every result marker, the number of results returned in the closing epoch equals the number of updates pushed in it, at the counter width.
    * - ``ActiveCopy_A``
      - swap
      - When no marker waits for its flush, ``active_copy_o`` equals the model's active copy.
@@ -166,60 +325,24 @@ Properties
      - progress
      - ``flush_done_o`` follows its result marker within ``CacheWays + 1`` cycles, one per way and one to signal.
 
-.. list-table:: Cover points of the ``cover`` task
-   :header-rows: 1
-
-   * - Cover point
-     - Reached when
-     - First step
-   * - ``Fold_C``
-     - an update folds into an earlier one
-     - 6
-   * - ``Bypass_C``
-     - an update bypasses the cache
-     - 7
-   * - ``Hit_C``
-     - an update hits the cache
-     - 8
-   * - ``ForwardH2_C``
-     - an update forwards from the second history stage
-     - 10
-   * - ``TwoResults_C``
-     - both result slots are valid in one cycle
-     - 10
-   * - ``NewEpochResult_C``
-     - an update of the second epoch returns
-     - 11
-   * - ``FlushWrite_C``
-     - the flush writes a dirty line into the old copy
-     - 12
-   * - ``VictimForward_C``
-     - an update forwards an evicted dirty value
-     - 14
-   * - ``DrainAfterSwap_C``
-     - a drain read after the swap returns a nonzero image
-     - 15
-   * - ``VictimWriteBack_C``
-     - a commit writes a victim back to the RAM
-     - 16
-
 What the proofs leave out
 -------------------------
 
-* Depth. The aim was 20 to 30 steps, and only ``progress`` reaches it. ``order_pairs`` and ``swap`` stop at 18 and ``order`` at 13, because the solver time grows steeply with depth. With any stimulus, step 12 is the first in which a result can carry a forwarded counter, and it alone took 1,000 s. The ``order`` proof therefore checks the results of updates pushed in steps 1 to 3 only (up to six updates and markers), with forwarding from C but not from the history stages. A separate run of ``order`` to depth 16 finished step 12 and was stopped after 34 minutes on step 13, which is therefore undecided.
-* Update count. ``order_pairs``, ``swap`` and ``progress`` allow two updates and one marker in the run. They allow every distance that matters between the two updates (folds, forwarding from C, H1 and H2, the delayed read at distance 4, a victim write-back), but no fold group of three or more, no chain of forwards and no victim forward. With two updates, a wrong forwarded value that does not become the minimum changes no estimate, so ``order_pairs`` alone does not catch it (see "Planted bugs").
-* Swaps. With one marker the drained copy never becomes active again, so clearing by the drain and a second swap are not proved.
-* Values. Weights of 0 to 3 keep every counter far below 2^32-1 and every difference below 2^20, so neither saturation is exercised.
+* Depth with free input. The aim was at least ten steps of pushes (depth 20 or so) for ``order``, and it reaches 12, which checks the results of updates pushed in steps 1 and 2. Its window holds folds and a fold chain (three updates of one group), but no result that carries a forwarded counter, because the first of those can appear in step 12. Step 12 did not finish in two attempts with free input: 34 minutes with 32-bit counters in an earlier version, and 12 minutes with the formal build's 8-bit counters. A third attempt with ``ReadMatches_A`` did not finish step 11 in 3.5 minutes, so ``order`` runs without it. Bounding the run to six updates and two markers, or to three updates and two markers, left step 12 or 13 unfinished after 4 minutes. Narrower counters alone did not help, and weights of 0 and 1 only did not either, so the cost lies in the many ways the indices of several updates can meet, not in the arithmetic.
+* Forwarding, the pair-word wait and a marker in flight are therefore shown by ``order_pairs``, whose window holds forwarding from C, H1 and H2, the pair-word wait at distance 4 and a marker between an update's read and its write, but with two updates and one marker only. It has no fold chain, no victim forward and no second swap.
+* No task of ``make ci`` holds a victim forward from H2, which first happens at issue in step 16. ``swap_deep`` holds it at issue in its last step, and its properties see values only in drained images. ``VictimForwardH2_C`` and ``Saturated_C`` are in ``cover_deep`` only. A bounded run of three updates and one marker with ``ReadMatches_A``, which would hold fold chains and victim forwards, did not finish step 13 in TBD minutes.
+* Swaps. ``swap`` has free input, so its window holds several markers, but a drained and cleared copy that becomes active again is not shown by a cover within its 16 steps.
+* Values. A counter saturates at 255 after at least 37 updates of weight 7, which no window of ``make ci`` holds. The saturation of the differences in the update engine is exercised only where a counter is more than 127 above the minimum, which also needs more steps.
 * The formal build has one cache way, so the LRU order and the choice of the next way are not exercised.
 * Reset is asserted in step 0 only.
 * ``touched_o``, ``idle_o``, ``folds_o`` and the length of the reset clear are not checked.
-* ``DrainReadNotWritten_A`` and ``CreditBound_A`` are proved to the depth of their tasks only. In a 40-minute trial run, ``abc pdr`` proved the ``storage`` properties but not these two.
+* ``DrainReadNotWritten_A`` and ``CreditBound_A`` are proved to the depth of their tasks only.
 * The large and small builds are not proved. The simulation properties cover them.
 
 Planted bugs
 ------------
 
-These are deliberate test bugs. Each was applied by hand to a copy of the RTL, outside the repository, and the copy was run with the settings of the named task. They show that the proofs fail when the design is wrong.
+These are deliberate test bugs. Each was applied by hand to a copy of the RTL or the harness in the build folder, never to the repository, and the copy was run with the settings of the named task. They show that the proofs fail when the design is wrong.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -228,27 +351,36 @@ These are deliberate test bugs. Each was applied by hand to a copy of the RTL, o
      - Task settings
      - Result
    * - ``tcms_update``: a row forwarded from C takes the RAM read data instead
-     - ``order``, depth 13
-     - ``EstimateMatches_A`` fails in step 12
+     - ``order_pairs``, depth 18
+     - ``ReadMatches_A`` fails in step 10 (56 s)
+   * - same bug, in the simulator
+     - ``core_dependences`` with the bound properties
+     - ``ReadMatches_A``, ``EstimateMatches_A`` and ``DrainMatches_A`` fail, as does the testbench's own check
    * - same bug
-     - ``swap``, depth 18
-     - ``DrainMatches_A`` fails in step 17
-   * - same bug
-     - ``order_pairs``, depth 14
-     - pass (no estimate changes with two updates)
+     - ``order``, depth 12
+     - pass, because no result in its window carries a forwarded counter
    * - ``tcms_sb_tags``: the flush writes back no dirty line
-     - ``swap``, depth 18
-     - ``DrainMatches_A`` fails in step 15
+     - ``swap``, depth 16
+     - ``DrainMatches_A`` fails in step 15 (114 s)
+   * - ``tcms_update``: a row forwarded as a victim from H2 takes the line's value instead
+     - ``swap``, depth 16
+     - pass, because no window of ``make ci`` holds a victim forward from H2
+   * - ``tcms_update``: a row forwarded from C takes the RAM read data instead
+     - ``swap``, depth 16
+     - pass, because no drained image in its window holds a wrong forwarded value
+   * - harness: ``ReadMatches_A`` compares with the model's value plus one
+     - ``order`` settings with ``ReadMatches_A``, depth 14, with ``AssumeLemmas`` and with it off
+     - ``ReadMatches_A`` fails in step 8 both ways
 
 Properties in simulation
 ------------------------
 
-Three checkers hold the same properties as concurrent assertions: ``tcms_core_props`` (``formal/tcms_core_props.sv``), ``tcms_bank_props`` and ``tcms_scoreboard_props`` (one file each in ``formal/``). The file ``formal/tcms_core_props.sv`` also binds them into every ``tcms_core``, ``tcms_bank`` and ``tcms_scoreboard``. The core checker instantiates the same model, ``formal/tcms_core_ref.sv``, and also checks the caller rules that the harness assumes (``CreditReturn_A``, ``DrainAfterFlush_A`` and ``DrainNoSameWord_A``). The weight and update bounds of the harness do not apply in simulation.
+Three checkers hold the same properties as concurrent assertions: ``tcms_core_props`` (``formal/tcms_core_props.sv``), ``tcms_bank_props`` and ``tcms_scoreboard_props`` (one file each in ``formal/``). The file ``formal/tcms_core_props.sv`` also binds them into every ``tcms_core``, ``tcms_bank`` and ``tcms_scoreboard``. The core checker instantiates the same model, ``formal/tcms_core_ref.sv``, and also checks the caller rules that the harness assumes (``CreditReturn_A``, ``DrainAfterFlush_A`` and ``DrainNoSameWord_A``). The weight and update bounds of the harness do not apply in simulation, and the covers stay in the harness.
 
-To run them with a testbench of the core, add the file list ``formal/tcms_core_props.f`` after the design and the testbench:
+The core testbench's file list ``dv/core/tb_tcms_core.f`` takes in ``formal/tcms_core_props.f``, so every test that runs ``tb_tcms_core`` checks these properties: the ``core_`` tests of ``dv/tests.list`` in all three builds, in the simulator, and ``core_random_mix_formal`` also in Verilator. To use them with another testbench of the core, add the file list after the design and the testbench:
 
 .. code-block:: text
 
    -f formal/tcms_core_props.f
 
-The checkers work in every build. A failing assertion reports an error and fails the test in the usual way.
+A failing assertion reports an error and fails the test in the usual way.

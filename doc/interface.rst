@@ -36,7 +36,7 @@ A build is selected by the file list that you compile. The widths of every port 
      - ``rtl/tcms_large.f``
      - ``rtl/tcms_small.f``
 
-A third build, ``rtl/tcms_formal.f``, has two lanes, two rows of eight counters and an 8-bit key. It exists for formal proofs and core tests and is not a product.
+A third build, ``rtl/tcms_formal.f``, has two lanes, two rows of eight counters, an 8-bit key, 8-bit counters that saturate at 255 and 3-bit weights. Its drained image and reports still give every counter a 32-bit field. It exists for formal proofs and core tests and is not a product.
 
 Ports
 =====
