@@ -142,9 +142,9 @@ Times are those of one ``make formal`` run on the shared eight-core machine with
    * - ``cover_deep``
      - free
      - 40
-     - TBD
-     - TBD
-     - TBD
+     - 2,438
+     - not reported
+     - stopped while checking step 17, with 14 of its 15 points reached and ``Saturated_C`` not
 
 These ran one at a time (``FORMAL_JOBS=1``), with ``cover_deep`` in a run of its own, on the same machine while its load fell from about 20 to about 7. ``order_pairs_deep`` waited 1,093 s for ``swap_deep`` before it started. There is no deeper task for ``order`` with free input, because its depth 13 did not finish in two attempts (see "What the proofs leave out").
 
@@ -203,7 +203,7 @@ The cover task gives the first step in which each case can happen, with free inp
      - 16
    * - ``Saturated_C``
      - a result estimate reaches 255, ``cover_deep`` only
-     - TBD
+     - not reached by step 16
 
 The ``cover`` task reached its 13 points in 385 s. These first steps place the named cases in the windows of the tasks as follows.
 
@@ -368,6 +368,9 @@ These are deliberate test bugs. Each was applied by hand to a copy of the RTL or
    * - ``tcms_update``: a row forwarded from C takes the RAM read data instead
      - ``swap``, depth 16
      - pass, because no drained image in its window holds a wrong forwarded value
+   * - ``tcms_sb_tags``: the flush never signals its end
+     - ``progress``, depth 34
+     - ``FlushProgress_A`` fails in step 14
    * - harness: ``ReadMatches_A`` compares with the model's value plus one
      - ``order`` settings with ``ReadMatches_A``, depth 14, with ``AssumeLemmas`` and with it off
      - ``ReadMatches_A`` fails in step 8 both ways
