@@ -328,11 +328,11 @@ Properties
 What the proofs leave out
 -------------------------
 
-* Depth with free input. The aim was at least ten steps of pushes (depth 20 or so) for ``order``, and it reaches 12, which checks the results of updates pushed in steps 1 and 2. Its window holds folds and a fold chain (three updates of one group), but no result that carries a forwarded counter, because the first of those can appear in step 12. Step 12 did not finish in two attempts with free input: 34 minutes with 32-bit counters in an earlier version, and 12 minutes with the formal build's 8-bit counters. A third attempt with ``ReadMatches_A`` did not finish step 11 in 3.5 minutes, so ``order`` runs without it. Bounding the run to six updates and two markers, or to three updates and two markers, left step 12 or 13 unfinished after 4 minutes. Narrower counters alone did not help, and weights of 0 and 1 only did not either, so the cost lies in the many ways the indices of several updates can meet, not in the arithmetic.
+* Depth with free input. The aim was at least ten steps of pushes (depth 20 or so) for ``order``, and it reaches 12, which checks the results of updates pushed in steps 1 and 2. Its window holds folds and a fold chain (three updates of one group), but no result that carries a forwarded counter, because the first of those can appear in step 12. Step 12 did not finish in two attempts with free input: 34 minutes with 32-bit counters in an earlier version, and 12 minutes with the formal build's 8-bit counters. A third attempt with ``ReadMatches_A`` did not finish step 11 in 3.5 minutes, so ``order`` runs without it. Bounding the run to six updates and two markers, or to three updates and two markers, left step 12 or 13 unfinished after 4 minutes. Narrower counters alone did not help, and weights of 0 and 1 only did not either, which suggests that the cost lies in the many ways the indices of several updates can meet rather than in the arithmetic.
 * Forwarding, the pair-word wait and a marker in flight are therefore shown by ``order_pairs``, whose window holds forwarding from C, H1 and H2, the pair-word wait at distance 4 and a marker between an update's read and its write, but with two updates and one marker only. It has no fold chain, no victim forward and no second swap.
 * No task of ``make ci`` holds a victim forward from H2, which first happens at issue in step 16. ``swap_deep`` holds it at issue in its last step, and its properties see values only in drained images. ``VictimForwardH2_C`` and ``Saturated_C`` are in ``cover_deep`` only. A bounded run of three updates and one marker with ``ReadMatches_A``, which would hold fold chains and victim forwards, did not finish step 13 in 5 minutes and was stopped.
 * Swaps. ``swap`` has free input, so its window holds several markers, but a drained and cleared copy that becomes active again is not shown by a cover within its 16 steps.
-* Values. A counter saturates at 255 after at least 37 updates of weight 7, which no window of ``make ci`` holds. The saturation of the differences in the update engine is exercised only where a counter is more than 127 above the minimum, which also needs more steps.
+* Values. A counter saturates at 255 after at least 37 updates of weight 7, which no window of ``make ci`` holds. The saturation of the differences in the update engine is exercised only where a counter is at least 128 above the minimum, which also needs more steps.
 * The formal build has one cache way, so the LRU order and the choice of the next way are not exercised.
 * Reset is asserted in step 0 only.
 * ``touched_o``, ``idle_o``, ``folds_o`` and the length of the reset clear are not checked.
