@@ -156,9 +156,9 @@ A build is selected by its file list, which compiles one file of the package ``t
      - 16
      - 4
    * - Key FIFO (``KeyFifoDepth``)
-     - 64
-     - 64
-     - 16
+     - 32
+     - 32
+     - 32
    * - Report FIFO and credits (``ReportFifoDepth``)
      - 32
      - 32
@@ -190,6 +190,10 @@ A build is selected by its file list, which compiles one file of the package ``t
    * - 128 x 64 tiles per wrapper
      - 4
      - 8
+     - none (flops)
+   * - 128 x 64 tiles of the report FIFO
+     - 6
+     - 6
      - none (flops)
 
 A value marked "interface" is the one given in the Titania-CMS interface, sections "Reports", "Drain" and "Swap requests". Slots equal lanes (``NumSlots``). The scoreboard keeps a window of three entries per slot and matches the first two per slot (``WindowDepth`` and ``LookaheadDepth`` in ``tcms_sb_pkg``).
@@ -265,7 +269,7 @@ An update moves down the pipeline in a slot. Slot 0 always holds the older updat
      - Compare with the filter, decide and insert, push the report
    * - Report
      - 14
-     - ``u_report_fifo`` (``tcms_fifo``)
+     - ``u_report_fifo`` (``tcms_fifo_ram``)
      - Present the report word on ``m_axis``
 
 The cycle column counts from acceptance for an update that waits nowhere. Such an update's report is valid on ``m_axis_tvalid_o`` 14 cycles after the cycle of acceptance.
@@ -356,6 +360,79 @@ RAM wrapper and pair words
 
 Only one pair of accesses can meet that way: the read of an update at the end of R1 and the write of an older update at the end of C, which happens when the reader issues exactly four cycles after the writer. The scoreboard therefore holds a candidate for one cycle when its RAM read would meet a bypass write or a victim write-back of the same copy, bank and pair word issued four cycles before (``write_clash``, computed in P). A same-counter match at that distance is a forward, which skips the read. The drain reads a pair word once and writes it zero two cycles later, the flush writes only the copy that no update reads, and the clear runs alone, so none of them can meet a read either. The wrapper asserts that a read and a write of one pair word never fall in one cycle, and the tile model returns X for such a read.
 
+Queue storage
+=============
+
+The queues of the block are placed as shown below. Widths are those of the large build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 16 40
+
+   * - Queue
+     - Instance (module)
+     - Entries x bits
+     - Storage
+   * - Issue queue
+     - ``u_queue`` (``tcms_fifo``)
+     - 16 x 73
+     - Flops, one clock gate per entry
+   * - Key FIFO
+     - ``u_key_fifo`` (``tcms_fifo``)
+     - 32 x 128
+     - Flops, one clock gate per entry
+   * - Report FIFO
+     - ``u_report_fifo`` (``tcms_fifo_ram``)
+     - 32 x 192
+     - Six register-file tiles and a two-entry head buffer of gated flops
+   * - Drain write FIFO
+     - ``u_write_fifo`` (``tcms_fifo``)
+     - 4 x 129
+     - Flops, one clock gate per entry
+   * - Intake skid buffer
+     - ``u_skid`` (``tcms_skid``)
+     - 2 x 291
+     - Flops, one clock gate per register
+   * - Report filter
+     - ``g_entry`` (``tcms_reporter``)
+     - 64 x 128
+     - Flops
+
+Key FIFO depth
+--------------
+
+The key FIFO holds each accepted key from its acceptance until the update's result leaves C, where the reporter pops it. Its depth is set to the most keys that the pipeline can hold at once, so the FIFO never needs the register-file tiles. At the start of any cycle, every held key belongs to an update in one of these places:
+
+* the skid buffer or a hash stage, or the issue queue. The intake accepts only while the issue queue has room for the new updates and for every entry still in the skid and hash stages, so these places hold at most ``IssueQueueDepth`` updates together.
+* the scoreboard window, which holds at most ``WindowDepth`` (``3 * NumSlots``) entries.
+* one of the stages R1, R2, A, B and C, each of which holds at most ``NumSlots`` updates. No stage below I can stall, so an issued update reaches C exactly five cycles after its issue.
+
+The bound is therefore ``IssueQueueDepth + WindowDepth + 5 * NumSlots``, which is 32 in the large build, 24 in the small build and 20 in the formal build. ``KeyFifoDepth`` is the next power of two, 32 in every build, and 32 x 128 bits is exactly the 4,096 bits that stay in flops. Markers take queue and window entries but no key, so they only lower the count. ``tcms_intake`` checks the bound in three ways: an elaboration check that ``KeyFifoDepth`` is at least the bound, ``KeyBound_A`` on the FIFO count, and ``KeyNeverLimits_A``, which asserts that whenever the issue queue has room, the key FIFO has room for both lanes. The key FIFO therefore never lowers ``s_axis_tready_o`` on its own.
+
+Report FIFO in tiles
+--------------------
+
+The report FIFO cannot be sized down the same way, because its depth is also the number of report credits (see Reporter). A credit taken at I in cycle 6 is returned by the decide stage and can be taken again at I in cycle 15, so a credit serves one update every nine cycles. Sixteen credits would cap the large build at 16 updates in nine cycles (1.78 per cycle), below the rate that ``top_throughput_zipf`` measures with 32. At 32 x 192 bits the FIFO is past the flop limit, so ``tcms_fifo_ram`` keeps it in register-file tiles behind the queue RAM wrapper ``tcms_ram_1r1w_wide``.
+
+The entries alternate between two banks by the low bit of their position, so the two reports of one cycle are written to different banks. Each bank is one ``tcms_ram_1r1w_wide`` of 16 words of 192 bits, which is three 128 x 64 tiles side by side with only 16 words of each used. The two oldest entries are held in a buffer of two flop entries, and ``m_axis_tdata_o`` is read from it.
+
+* A push goes straight into the buffer when the RAM holds no older entry and the buffer has room at the end of the cycle. Otherwise it is written to its bank.
+* The oldest RAM entry is read when the buffer will hold at most one entry at the end of the cycle. The word lands on the tile output one cycle later and is written into the buffer in that cycle, ahead of any push.
+
+These two rules keep the oldest entry in the buffer whenever the FIFO is not empty (``HeadInBuffer_A``), so a report is valid on ``m_axis`` one cycle after its push and the stream can take one report per cycle, exactly as with a flop FIFO. A bank word is never read and written on one edge, because that would need 32 entries in the RAM while a read is landing. The tiles are enabled only while reports pass through the RAM, so they add no enable in an idle block. Note that reports held back by a low ``m_axis_tready_i`` still read the tiles and write the buffer when they leave, even if that is more than 32 cycles after the last acceptance. In the top-level testbench their reads and writes count toward the idle rule, but not toward the write enables per update, which count counter writes only.
+
+The same module is used in the formal build, where the 8 x 192-bit report FIFO stays in flops below the limit (``UseTiles`` is 0).
+
+Filter in flops
+---------------
+
+The report filter (``FilterEntries`` keys of 128 bits) stays in flops, although it holds 8,192 bits. Every candidate key is compared with all 64 entries in the lookup stage, so all entries must be readable in every cycle. A register-file tile returns one word per read port and cycle.
+
+Clock gating of the queues
+--------------------------
+
+Every FIFO entry of ``tcms_fifo``, both data registers of ``tcms_skid``, and the head buffer and the flop words of ``tcms_fifo_ram`` and ``tcms_ram_1r1w_wide`` are clocked through their own ``tcms_clock_gate``. The gate's enable is the register's write enable, and the register still holds that enable itself (``tcms_pipe_reg``), so the function never depends on the gate. ``test_en_i`` is tied to 0 because the block has no scan. Pointers, counts and valid bits stay on the free-running clock. A queue entry therefore sees the clock only in the cycle it is written, which is once per update for the key FIFO and the issue queue.
+
 Epochs
 ======
 
@@ -444,7 +521,7 @@ The RAM tiles have no reset. After reset ``tcms_bank_ctrl`` sweeps one tile word
 Low power
 =========
 
-The RTL instantiates no clock gates. It saves power with enables:
+The RTL saves power with enables, and the wide register groups and the storage of the FIFOs and the skid buffer (see Queue storage) also run on gated clocks:
 
 * Every datapath register is a ``tcms_pipe_reg`` whose ``en_i`` is high only for valid data.
 * A cache hit reads a way register and a forwarded row reads nothing, so the RAM is read only by misses without a forward and by the drain.
@@ -452,10 +529,72 @@ The RTL instantiates no clock gates. It saves power with enables:
 * The drain reads each tile word once and skips untouched regions.
 * Every RAM wrapper enable and ``tcms_pipe_reg`` enable is qualified by valid data, so none is raised once no update, swap or drain is left in the block. The epoch timer and the register counters are control registers and keep running. ``STATUS.IDLE`` reports this state, and it is formed in ``tcms_top``.
 
+Clock gating
+------------
+
+Each wide register group is clocked through its own ``tcms_clock_gate``, which contains the ASAP7 integrated clock gate ``ICGx1_ASAP7_75t_R``. Its latch follows the enable while the clock is low and holds it while the clock is high, and the clock passes only while the held enable is high. Narrow control registers (valid and marker bits, counts, pointers, the tag valid, dirty, copy and age bits) stay on ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 12 38
+
+   * - Module
+     - Gated registers
+     - Gates, large build
+     - Gate enable
+   * - ``tcms_bank``
+     - Each cache data way (``u_way``)
+     - 256
+     - The way's own write enable at C
+   * - ``tcms_bank_ctrl``
+     - R2 issue record (``u_issue``), and A issue record and read values (``u_a_issue``, ``u_a_read``), per slot
+     - 4
+     - Valid or marker entering the stage
+   * - ``tcms_scoreboard``
+     - Each window entry with its bank decode (``u_entry``, ``u_bank``)
+     - 6
+     - ``window_en`` of the entry
+   * - ``tcms_sb_tags``
+     - Tag words of all ways of one set
+     - 64
+     - An issuing writer allocates in that set
+   * - ``tcms_sb_match``
+     - Match result per candidate (``u_match``)
+     - 2
+     - ``match_valid_d`` of the candidate
+   * - ``tcms_sb_issue``
+     - Issue record per slot (``u_issue``), each group sum (``u_sum``) and each in-flight record (``u_record``)
+     - 14
+     - Issue or marker of the slot, ``sum_en``, and the writer flag of the record ahead
+   * - ``tcms_update``
+     - B (``u_b_stage``), C (``u_c_commit``, ``u_c_min``), H1 (``u_h1_history``, ``u_h1_min``) and H2 (``u_h2_history``), per slot
+     - 8
+     - Valid or marker into B and C, a committed update that is not a fold into H1, and H1 valid into H2
+   * - ``tcms_hash``
+     - Stage 1 and stage 2 beats, and the seed terms
+     - 3
+     - Any valid lane entering the stage, and the seed load
+   * - ``tcms_reporter``
+     - Each filter key (``u_key_reg``), and the lookup and decide records
+     - 66
+     - The entry's write, and any candidate entering the stage
+   * - ``tcms_drain``
+     - The second-beat buffer of each bank group (``u_hold``)
+     - 4
+     - The buffer's own load
+
+Every gated register keeps its own enable (``if (en) q <= d``), and the enable of its gate is that enable or the OR of the enables of the registers it clocks. A gate therefore removes only edges on which its registers would hold anyway, so the function of the design never depends on the gate. When you add a register to a gated group, OR its enable into the gate's enable.
+
+The test enable of every gate (``test_en_i``) is tied to 0, because the block has no scan chain.
+
+The gated clocks are formed from ``clk_i`` by continuous logic only, so a gated register samples the value that a register on ``clk_i`` held before the edge. The simulation model (``rtl/model/ICGx1_ASAP7_75t_R.sv``) is a latch and an AND. The formal proofs read ``formal/ICGx1_ASAP7_75t_R.sv`` instead, which passes the clock through. That is sound because the proof engine clocks every register in every step and every gated register still tests its own enable.
+
+Synthesis keeps the instantiated gates although the platform's list of cells not to use bars clock gates from its own mapping, and it times each gate's enable against the rising edge of ``clk_i`` (clock-gating setup check). The large build holds 427 gates in these groups and 55 in the queue storage, 482 in all after synthesis removes the intake skid register's gate, whose enable is constant 0 because nothing stalls the skid's output. Their enables meet the clock-gating check with margin (see "Clocking and timing"). ``top_idle`` checks that no gate enable is high from 32 cycles after the last activity, beside the RAM and register enables.
+
 Clocking and timing
 ===================
 
-The block has one clock, ``clk_i``, and every register and tile uses its rising edge. The only asynchronous input besides the reset is ``epoch_tick_i``, which enters through ``tcms_sync`` and is a false path in ``syn/constraints.sdc``. The constraints set a 2,500 ps period and 500 ps of input and output delay.
+The block has one clock, ``clk_i``, and every register and tile uses its rising edge, directly or through a clock gate. The only asynchronous input besides the reset is ``epoch_tick_i``, which enters through ``tcms_sync`` and is a false path in ``syn/constraints.sdc``. The constraints set a 2,500 ps period and 500 ps of input and output delay.
 
 A and B form the timing loop of the design. A dependent update forwards the C value of an older one into its own A, so A and B are the only stages between one update's result and the next dependent result. A register added inside A or B would lengthen the dependence distance, and the scoreboard would have to wait one more cycle on every partial dependence. Timing in this loop must therefore be fixed by restructuring the logic of A and B.
 
@@ -467,21 +606,21 @@ A and B form the timing loop of the design. A dependent update forwards the C va
    * - Figure
      - ``make synth``
    * - Cells
-     - 447,726
+     - 274,377
    * - Flip-flops (with asynchronous reset)
-     - 76,306 (8,483)
+     - 38,703 (7,664)
+   * - Clock gates
+     - 482
    * - Register-file tiles
-     - 512
-   * - Area, of which tiles, of which flip-flops
-     - 203,546 µm², 140,896 µm², 23,002 µm²
-   * - Worst slack
-     - -201 ps
-   * - Total negative slack
-     - -62,371 ps
-   * - Miss with an estimate of wires, clock tree and port buffers
-     - 93 ps (3.7 %)
+     - 518 (512 counter tiles and 6 report FIFO tiles)
+   * - Area, of which tiles, of which sequential cells
+     - 180,129 µm², 142,547 µm², 11,972 µm²
+   * - Worst slack, timed with an estimate of wires, clock tree and port buffers
+     - 928 ps, from ``s_axis_tvalid_i`` (500 ps input delay) into the key FIFO's clock-gate enables
+   * - Shortest period from that estimate, input and output delays left out
+     - 1,056 ps
 
-The worst paths run from the A-stage issue register (``u_a_issue``, forward select) to the B-stage register (``u_b_stage``), which is the loop above. The next group runs from the flush way counter in ``tcms_sb_tags`` and from the drain's read stage into the write-buffer registers of the RAM wrappers.
+Timed as written, without the buffering that layout adds, the worst net is a tile write mask in the bank controller, where the netlist drives each half's mask to 128 tile pins from one gate. Layout buffers such nets (see "make pnr" in the README).
 
 Shared wrappers
 ===============
@@ -493,21 +632,30 @@ Shared wrappers
    * - Module
      - Parameters
      - Behaviour and users
+   * - ``tcms_clock_gate``
+     - none
+     - Clock gate with enable ``en_i`` and test enable ``test_en_i`` (tied to 0), mapped to ``ICGx1_ASAP7_75t_R``. Every gated register group and the queue storage.
    * - ``tcms_pipe_reg``
      - ``T``
      - Register with enable ``en_i`` and no reset. Every datapath register, the cache ways, the filter keys and the FIFO entries.
    * - ``tcms_fifo``
      - ``T``, ``Depth``
-     - Up to two pushes and two pops per cycle, two heads, registered count and free count. ``Depth`` is a power of two of at least 2. Issue queue, key FIFO, report FIFO, drain write FIFO.
+     - Up to two pushes and two pops per cycle, two heads, registered count and free count, a clock gate per entry. ``Depth`` is a power of two of at least 2. Issue queue, key FIFO, drain write FIFO.
+   * - ``tcms_fifo_ram``
+     - ``T``, ``Depth``, ``UseTiles``
+     - Up to two pushes and one pop per cycle, one head and the valid bits of the first two entries, registered count and free count. Two banks of ``tcms_ram_1r1w_wide`` and a two-entry head buffer. ``Depth`` is a power of two of at least 4. Report FIFO.
    * - ``tcms_skid``
      - ``T``
-     - Valid-ready skid buffer with an output and a skid register. The intake.
+     - Valid-ready skid buffer with an output and a skid register, each behind its own clock gate. The intake.
    * - ``tcms_sync``
      - ``Width``, ``ResetValue``
      - Two-flop synchronizer with asynchronous reset. The epoch tick.
    * - ``tcms_ram_1r1w``
      - ``Depth``
-     - One read and one write port of 64-bit pair words with a half mask, a clear port (``clr_i``, ``clr_addr_i``) and the write buffer. Tiles or flops as described above. Every bank copy.
+     - One read and one write port of 64-bit pair words with a half mask, and a clear port (``clr_i``, ``clr_addr_i``). Tiles or flops as described above. Every bank copy.
+   * - ``tcms_ram_1r1w_wide``
+     - ``Width``, ``Depth``, ``UseTiles``
+     - One read port with a held output and one write port of whole words. Tiles of 128 x 64 side by side for the width and stacked for the depth, or gated flops. The report FIFO.
    * - ``tcms_assert.svh``
      - none
      - ``TCMS_ASSERT``, ``TCMS_ASSUME``, ``TCMS_COVER``, ``TCMS_ASSERT_KNOWN`` on ``clk_i`` and ``rst_ni``, the ``_CLK`` forms for other clocks, and ``TCMS_ASSERT_INIT`` for elaboration checks. They compile to nothing when ``SYNTHESIS`` or ``FORMAL`` is defined.
@@ -527,6 +675,6 @@ The parameters must keep to the rules that the RTL and its elaboration checks as
 * One or two lanes, and at most four rows.
 * ``RowCounters`` equals ``BanksPerRow`` times ``BankWords``, and all three are powers of two.
 * ``BanksPerRow`` is a multiple of four, and ``BurstBeats`` is a power of two and a multiple of twice the number of bank groups.
-* ``IssueQueueDepth``, ``KeyFifoDepth`` and ``ReportFifoDepth`` are powers of two of at least 2, and ``FilterEntries`` is at least twice the number of slots.
+* ``IssueQueueDepth`` is a power of two of at least 2 and ``ReportFifoDepth`` one of at least 4. ``KeyFifoDepth`` is a power of two of at least ``IssueQueueDepth + 8 * NumSlots`` (see Key FIFO depth). ``FilterEntries`` is at least twice the number of slots.
 * ``ClearWords`` is 128 when the bank copies use tiles, and at least ``BankWords / 2`` when they use flops.
 * ``KeyWidth`` is at most 128.

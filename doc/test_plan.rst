@@ -86,20 +86,29 @@ Epochs and swaps
      - ``top_swap_in_flight``, ``top_swap_stall``, ``core_copy_flip``
      - ``SwapUnderTraffic_C`` (a one-cycle stall between accepted cycles after a request)
    * - Swap by the external tick
-     - ``top_cfg_marker``, ``top_swap_sources``, ``top_irq``
+     - ``top_cfg_marker``, ``top_swap_sources``, ``top_irq``, ``top_cfg_split_apply``
      - ``TickRequest_C``
    * - Swap by the epoch timer
-     - ``top_swap_sources``, ``top_idle``
+     - ``top_swap_sources``, ``top_idle``, ``top_timer_period``
      - ``TimerDrain_C`` (a drain with no command or tick since the last one)
+   * - Timer markers follow ``PERIOD`` exactly, a write below the range counts the lower limit, a command marker restarts the count, and no timer swap comes while ``CTRL.ENABLE`` or ``CTRL.TIMER_EN`` is 0
+     - ``top_timer_period``
+     - ``TimerDrain_C``, ``PeriodBelowRange_C``, ``PeriodAboveRange_C``
    * - Requests from all three sources aimed at one cycle
      - ``top_swap_sources``
      - ``RequestsTogether_C`` (a command within four cycles of a tick, timer on)
    * - A request while a swap is in progress is held and counted
-     - ``top_swap_sources``, ``top_irq``
+     - ``top_swap_sources``, ``top_irq``, ``top_swap_held``
      - ``SwapWhileDraining_C``, ``StatusBusyDraining_C``, ``StatusHeld_C``, ``SwapHeldSeen_C``, ``HeldSwapsCounted_C``
+   * - A held swap, with one lane at full rate, starts in the cycle after the last write response, ``STATUS.HELD`` falls, and ``HELD_SWAPS`` is cleared while a swap is held
+     - ``top_swap_held``
+     - ``StatusHeld_C``, ``HeldSwapsCounted_C`` (the test checks the cycle of the marker itself)
    * - Pending configuration applied at the marker, a write in the marker cycle
      - ``top_cfg_marker``
      - ``ApplyCommand_C``, ``StatusApplyPending_C``
+   * - Two key-mask words written before a swap without ``CMD.APPLY`` (by command, tick and timer), the other two and ``CMD.APPLY`` after it, so the next epoch runs on the old set and the one after on the new set
+     - ``top_cfg_split_apply``, ``top_cfg_split_apply_small``
+     - ``KeyMaskPartial_C``, ``ApplyCommand_C``, ``StatusApplyPending_C``
 
 Drain
 =====
@@ -117,9 +126,6 @@ Drain
    * - An address accepted while the data of an earlier burst is still open
      - ``top_smoke`` and most block-level tests
      - ``AddressAheadOfData_C``
-   * - Write data of a burst ahead of its address
-     - none
-     - none. No run has seen the drain send data before its address. The specification allows either order, so the memory model accepts both, but only address first is exercised.
    * - Eight bursts outstanding
      - ``top_drain_cycles``, ``top_swap_sources``
      - ``BurstsOutstandingMax_C``
@@ -129,6 +135,8 @@ Drain
    * - SLVERR mid-drain, ``STATUS.IMAGE_BAD`` and ``DRAIN_ERRORS``
      - ``top_slverr_reset``, ``top_irq``
      - ``SlaveError_C``, ``StatusImageBad_C``, ``DrainErrorsCounted_C``
+
+The drain sends the address of every burst before its data. The Titania-CMS interface, section "Drain", allows that order as well as the reverse, and a slave cannot make the master send its data first, so write data ahead of its address is never seen at the ports. The plan therefore has no row or cover point for it. The memory model still accepts both orders.
 
 Registers and interrupt
 =======================
@@ -153,8 +161,14 @@ Registers and interrupt
      - ``top_apb_regs``, most block-level tests
      - ``CounterReadNonZero_C``, ``CounterClear_C``, ``CounterClearWhileCounting_C``
    * - ``INT_STATUS`` cleared by W1C, ``irq_o`` raised through ``INT_ENABLE``
-     - ``top_irq``, ``top_filter_full``
+     - ``top_irq``, ``top_filter_full``, ``top_irq_rules``
      - ``IntStatusClear_C``, ``InterruptRaised_C``
+   * - ``irq_o`` follows ``INT_ENABLE`` over bits that are already set, and writes of clear bits, zeros or bits above the field change nothing
+     - ``top_irq_rules``
+     - ``IntStatusClear_C``, ``InterruptRaised_C``
+   * - A W1C of ``INT_STATUS`` and a clear of ``DRAIN_ERRORS`` in the cycle of the last, failing write response, and the first failing address kept while ``DRAIN_ERR`` stays set
+     - ``top_irq_rules``
+     - ``SlaveError_C``, ``IntStatusClear_C`` (the test checks that the write and the response fall in one cycle)
    * - ``STATUS.IDLE`` after traffic
      - most block-level tests
      - ``StatusIdle_C``
@@ -181,6 +195,62 @@ Reset
    * - An APB transfer whose setup phase falls in the first cycle after reset
      - ``top_reset_traffic``, ``top_apb_regs``
      - ``ApbFirstCycle_C``
+
+Reports and epoch configuration
+===============================
+
+The ``top_rep_*`` tests aim at rules of the interface specification that the tests above reach only by chance. They add no cover points, so the table names tests only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Feature or corner case
+     - Tests
+   * - Both lanes carry one masked key in a cycle and the threshold is reached by lane 0 or by lane 1, exactly, in packet and byte mode, and threshold 0
+     - ``top_rep_threshold_exact``
+   * - Thresholds of 2^32-1 (landed on exactly), 0x80000001 and 0xFFFFFFFE (reached by saturation)
+     - ``top_rep_threshold_limits``
+   * - The filter at exactly 64 keys, the 65th key, evictions and hits of one entry on both lanes in one cycle, the filter emptied at a marker, hot keys across markers
+     - ``top_rep_filter_boundary``, ``top_rep_marker_same_key``
+   * - Distinct keys that share one index tuple (constructed by elimination over the row hashes), reported and filtered as distinct keys
+     - ``top_rep_tuple_alias``
+   * - ``CMD.APPLY`` during the clear, while enabled and empty, while disabled during a drain, while a swap is held, with updates offered at a disabled intake, after weight-0 updates only, and writes after ``CMD.APPLY``
+     - ``top_rep_apply_rules``, ``top_rep_apply_held``, ``top_rep_apply_offered``, ``top_rep_apply_weight_zero``
+   * - ``CMD.APPLY`` at once while an earlier ``CMD.APPLY`` is pending, while reports wait at a held sink, and in the cycle of the last write response or one cycle later
+     - ``top_rep_apply_rearm``, ``top_rep_apply_rearm_clear``, ``top_rep_apply_reports_held``, ``top_rep_apply_drain_end``, ``top_rep_apply_drain_end_next``
+   * - All sixteen combinations of set and cleared key-mask words, and each row seed alone, changed at a marker under traffic
+     - ``top_rep_mask_words``, ``top_rep_seed_rows``
+   * - Requests while a marker waits behind full queues merge into its swap, a drain that ends with reports of its epoch held
+     - ``top_rep_marker_wait_merge``, ``top_rep_swap_busy_reports``
+   * - Report backpressure across markers, old-epoch reports first
+     - ``top_rep_report_backpressure``
+   * - A held request, and one filter eviction, in the cycle of a W1C of the interrupt bit and of a clear of the counter, swept over the cycles around the event. The bit must stay set one cycle later than the count does.
+     - ``top_rep_held_race``, ``top_rep_evict_race``
+   * - A request merging into a held swap sets ``INT_STATUS.SWAP_HELD`` again after it was cleared
+     - ``top_rep_merge_interrupt``
+   * - ``FOLDS`` is 0 for updates sent one at a time and for distinct index tuples, ``STATUS`` in the clear, in a drain, after it and with updates offered at a disabled intake
+     - ``top_rep_folds_status``
+   * - Random rounds with key pools around the filter size, aliased keys, pairs in one cycle, sink holds and new sets at once or at a marker
+     - ``top_rep_random_*``
+
+Random stress
+=============
+
+The ``top_stress_*`` tests run the stress test of the block-level testbench on fixed seeds of both builds. Each run mixes at once what the other tests exercise a few features at a time:
+
+* both lanes with bursts and gaps, hot, Zipf and uniform keys, pairs of equal keys, and weights over the full 16-bit range in packet and byte mode;
+* one epoch in which a hot key at weight 65,535 saturates its counters through folded updates, with a threshold of 2^32-1;
+* report backpressure, memory latency, address, data and response backpressure, and error responses in mid-drain;
+* register traffic as software does it (pending configuration, ``CMD.SWAP`` and ``CMD.APPLY``, interrupt enable and clear, counter clears, drain base, period, enable and tick enable, unmapped addresses);
+* swaps from the command, the tick and the timer, requests aimed at one cycle, and requests during a drain that are held and merged;
+* resets of random length in mid-traffic and in mid-drain, with a register read, offered updates, a ready report sink and a tick edge in the first cycle after reset, and requests during the clear.
+
+Drained images, reports and estimates are compared with the reference model, with the count-min bounds on every drained epoch. Registers whose value the specification fixes at any time are compared whenever they are read. Counters that depend on internal timing are compared once the block is quiet.
+
+The testbench places a marker at the first cycle with ``s_axis_tready_o`` low once the swap is due. While the intake queues are full, the block may take the marker later in the same run of low cycles. The update order is the same either way, but the outcome of a request or a configuration write in that run is not. The stress test therefore issues no request, configuration write or interrupt clear until ready rises again, and it lets the lanes run dry around each timer request. While the block is disabled, a swap that falls due cannot be seen on ready, so its marker is placed at the first address of its drain. This is exact because no update is accepted meanwhile.
+
+``top_stress_short_reset`` is the reduced case of a reset that is low across one clock edge while updates stream in.
 
 Measured figures
 ================
