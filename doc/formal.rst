@@ -72,51 +72,51 @@ The depth of a bounded proof is the number of steps checked, step 0 being the re
      - results equal the model, credits in range
      - abc bmc3
      - 12
-     - 118
-     - 82
+     - 36
+     - 93
      - pass
    * - ``order_pairs``
      - at most 2 updates and 1 marker
      - results and the counters seen at stage A equal the model, credits in range
      - abc bmc3
      - 18
-     - 717
-     - 582
+     - 382
+     - 844
      - pass
    * - ``swap``
      - free
      - nothing lost or doubled across a swap, drain image, drain reads
      - abc bmc3
      - 16
-     - 349
-     - 218
+     - 170
+     - 225
      - pass
    * - ``progress``
      - free
      - the oldest entry and the flush finish within their limits
      - abc bmc3
      - 34
-     - 176
-     - 129
+     - 222
+     - 262
      - pass
    * - ``storage``
      - free
      - update reads never meet a write of their pair word, issue queue and window bounds
      - abc pdr
      - unbounded
-     - 513
-     - 281
+     - 276
+     - 315
      - pass
    * - ``cover``
      - free
      - every cover point is reached
      - smtbmc yices
      - 18
-     - 385
-     - 221
+     - 284
+     - 535
      - pass, all 13 reached
 
-Times are those of one ``make formal`` run on the shared eight-core machine with a load average of 19 to 22 from other work, with two tasks in parallel (``FORMAL_JOBS=2``) and ``cover`` alone beside them. The whole run took 719 s of wall time for the first five tasks. The wall time of a task runs from the start of its run to its end, so it includes the front end (about a minute) and any wait for a job slot, and CPU time is the process time that SymbiYosys reports. On this machine ``order_pairs`` used 717 s of its 1,800 s, the largest share of any task. With the load at about 7, ``order`` alone took 18 s.
+Times are those of one ``make formal`` run with the default three jobs, on the shared eight-core machine with a load average of 7 to 11 from other work. The whole run took 383 s of wall time. The wall time of a task runs from the start of the run to the end of the task, so it includes the front end (about half a minute) and any wait for a job slot. CPU time is the process time that SymbiYosys reports for the task and its tools. An earlier run of the same tasks with two jobs and a load average of 19 to 22 took 719 s for the first five, and ``order_pairs`` then used 717 s of its 1,800 s, the largest share of any task.
 
 .. list-table:: Deeper proofs run by ``make formal-deep`` (outside ``make ci``)
    :header-rows: 1
@@ -205,7 +205,7 @@ The cover task gives the first step in which each case can happen, with free inp
      - a result estimate reaches 255, ``cover_deep`` only
      - not reached by step 16
 
-The ``cover`` task reached its 13 points in 385 s. These first steps place the named cases in the windows of the tasks as follows.
+The ``cover`` task reached its 13 points in 284 s. These first steps place the named cases in the windows of the tasks as follows.
 
 .. list-table:: Cases inside each window
    :header-rows: 1
