@@ -23,6 +23,7 @@ Titania-CMS is a flow-telemetry sketch for the egress side of a data-center swit
 - Double-buffered counters with a hitless swap from a timer, a register command or an external tick, held and merged swaps, and a drain over a 128-bit AXI4 master in 16-beat bursts that clears the copy and skips regions that no update touched.
 - Heavy-hitter reports over AXI4-Stream with a 64-entry per-epoch filter that replaces its oldest entry when full, so no first report is lost.
 - APB4 registers with a staged epoch configuration (`CMD.APPLY`), interrupt and counters, and a C header in `sw/tcms_regs.h`.
+- Low power: the wide register groups and the queue storage run on gated clocks (482 ASAP7 clock gates in the large build), every gated register keeps its own enable, the report FIFO sits in register-file tiles and the key FIFO is sized to the keys the pipeline can hold.
 
 The behaviour at the ports and registers is specified in `doc/interface.rst`. The design is described in `doc/design.rst`.
 
@@ -32,12 +33,15 @@ The behaviour at the ports and registers is specified in `doc/interface.rst`. Th
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | Every test of `dv/tests.list` in the simulator, in parallel |
-| `make elab` | Synthesis lint of each build: no latch, loop, undriven or multiply driven net |
-| `make mutants` | The mutant table of deliberate test bugs, for the units whose tests pass |
+| `make elab` | Synthesis lint of each build: no latch other than the clock-gate cell, no loop, undriven or multiply driven net |
 | `make coverage` | Line, branch and cover-point coverage of the same tests in Verilator |
-| `make ci` | lint, test, elab, coverage and mutants, closing with one `N passed, N failed` line |
+| `make formal` | SymbiYosys proofs of the update core at the formal build's size |
+| `make mutants` | The mutant table of deliberate test bugs, for the units whose tests pass |
+| `make ci` | lint, test, elab, coverage, mutants and formal (in the background), closing with one `N passed, N failed` line |
 | `make synth` | Synthesis of the full large build for ASAP7 at 2.5 ns, slow corner |
-| `make formal` | SymbiYosys proofs of the core at the formal build's size, outside `make ci` |
+| `make pnr` | Layout and equivalence of the large build's units, and the gate-level simulation (`make gatesim`) |
+| `make gatesim` | Synthesis of the small build and its netlist run from unknown state: one top-level test and a reset check |
+| `make formal-deep` | The deeper proofs that take too long for `make ci` |
 | `make model` | The Murphi models of the pipeline and the epoch handshake (runs for about 15 minutes) |
 
 The test command is `make ci`, which `.ci/run` runs on a clean clone after installing its packages. Which tool runs each step, and their versions, is in `tools/README.rst`.
@@ -45,10 +49,11 @@ The test command is `make ci`, which `.ci/run` runs on a clean clone after insta
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file, with the file lists `tcms_large.f`, `tcms_small.f` and `tcms_formal.f` |
-| `rtl/model/` | Simulation model of the register-file tile |
-| `dv/` | Testbenches (`top`, `core`, `unit`, `common`), the reference model (`model`), mutants and test inputs (`tests/cases`) |
-| `doc/` | Interface specification, design guide, design review, model checking, mutants |
-| `syn/` | Timing constraints |
+| `rtl/model/` | Simulation models of the register-file tile and the clock-gate cell |
+| `dv/` | Testbenches (`top`, `core`, `unit`, `common`, `gate`), the reference model (`model`), mutants and test inputs (`tests/cases`) |
+| `doc/` | Interface specification, design guide, design review, test plan, coverage, formal proofs, model checking, mutants |
+| `formal/` | SymbiYosys harness, sequential model and properties of the update core |
+| `syn/` | Timing constraints, layout configuration and the layout report reader |
 | `model/` | Murphi models |
 | `sw/` | Register header |
 | `tools/` | Tool commands and notes |
@@ -64,54 +69,62 @@ Each figure is printed by the test named, which fails when its limit is missed. 
 | Small build, updates per cycle, uniform keys | at least 0.95 | 0.999 | `top_throughput_uniform_small` |
 | Small build, updates per cycle, Zipf 1.1 | at least 0.95 | 0.997 | `top_throughput_zipf_small` |
 | Large build, SRAM write enables per update, Zipf 1.1 | at most 2.0 | 1.650 | `top_throughput_zipf` |
-| Enables after 32 idle cycles, also after a timer swap while idle | none | none | `top_idle` |
+| RAM, register and clock-gate enables after 32 idle cycles, also after a timer swap while idle | none | none | `top_idle` |
 | Large drain, cycles at 200 ns response latency | at most 20,000 | 16,467 | `top_drain_cycles` |
 | Input stall per swap, cycles | at most 2 | 1 | `top_swap_stall` |
 
-Synthesis of the large build by `make synth` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout):
+Synthesis of the large build by `make synth` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout), before and after the clock gates and the new queue storage:
 
-| Figure | Value |
-|---|---|
-| Cells | 308,214, of which 512 register-file tiles |
-| Flip-flops | 48,609 |
-| Area | 183,813 um² |
-| Setup timing at 2.5 ns | met, no negative slack; the synthesis estimate of the layout puts the period at 1,086 ps |
+| Figure | Previous version | This version |
+|---|---|---|
+| Cells | 308,214 | 272,028 |
+| Register-file tiles | 512 | 518 |
+| Flip-flops | 48,609 | 38,703 |
+| Clock gates | none | 482 |
+| Area | 183,813 um² | 179,903 um² |
+| Setup timing at 2.5 ns | met | met, worst slack 1,011 ps (APB read data) with the synthesis estimate of wires, clock tree and port buffers, and a period of 1,093 ps by that estimate, set by the A–B loop |
 
-Worst setup slack at each unit's registers, from the same netlist timed as written (no layout buffering), in ps:
+Layout by `make pnr` (synthesis, then placement and routing under the stock OpenROAD flow scripts for the ASAP7 platform, at 2.5 ns with the WC and BC corners, from one configuration `syn/config.mk` and one constraints file `syn/constraints.sdc`). The large build, about 272,000 cells with 518 tiles, is past what one layout run takes, so its units are laid out one at a time at the large build's widths: the update engine with its A–B loop of two slots and four rows, the scoreboard's match and issue stages, and one bank with its eight tiles placed as macros. Every routed netlist is proved equal to its RTL. Slack is the worst value in ps, and no unit has a negative total.
 
-| Unit | Slack | Unit | Slack |
-|---|---|---|---|
-| Intake | 1,102 | Update engine | 1,262 |
-| Hash | 1,560 | Epoch manager | 1,398 |
-| Scoreboard | 1,172 | Drain | 1,259 |
-| Bank controller | see below | Reporter | 1,223 |
-| Registers | 1,171 | | |
+| Unit | Cells (clock gates) | Area um² | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Power WC / BC mW | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `tcms_update` | 24,136 (8) | 2,940 | all 25,191 | 0 | 1,119 | 36 | 1,455 | 4 | 2.82 / 4.60 | proved |
+| `tcms_sb_match` | 11,322 (2) | 1,226 | all 13,063 | 0 | 1,484 | 31 | 1,671 | 22 | 0.58 / 0.94 | proved |
+| `tcms_sb_issue` | 8,239 (14) | 939 | all 8,775 | 0 | 1,078 | 32 | 1,240 | 6 | 0.18 / 0.28 | proved |
+| `tcms_bank` (8 tiles) | 2,115 (4) | 2,497 | all 2,760 | 0 | 1,418 | 34 | 1,640 | 41 | 18.5 / 18.7 | proved |
 
-In the bank controller the netlist as written drives each half's tile write mask (128 tile pins) from one gate, and timing that net unbuffered gives -2,947 ps. Layout buffers such nets, and the synthesis estimate above includes that buffering, but no layout has been run, so this is not yet shown.
+The tile write mask of each RAM wrapper, which the netlist as written drives from one gate per half to 128 tile pins (-2,912 ps when timed unbuffered after `make synth`), is buffered in the bank layout and meets setup with 1,476 ps at WC and 1,658 ps at BC. Power uses the flow's default switching activity. These layouts ran on this version's RTL before its last merge, which made the counter and weight widths parameters of the configuration packages for the formal build; the units were not laid out again after it.
 
 ## Verification
 
-One transaction-level reference model (`dv/model`), written from the specification, predicts counters, estimates, reports, drained images and register counters. The IEEE row of the hash is checked against zlib's `crc32` through DPI-C. The block-level testbench (`dv/top`) drives both lanes with random gaps, an APB master, an AXI4 memory with random latency, backpressure and injected SLVERR, and a report sink with backpressure, and checks every drained image, report and estimate bit for bit, the count-min bounds and the error bound e^-d. The update core has its own testbench (`dv/core`), and the hash, drain, reporter, update engine and the shared FIFO, skid buffer and RAM wrapper have unit tests. Tests start from a random register state with assertions on.
+One transaction-level reference model (`dv/model`), written from the specification, predicts counters, estimates, reports, drained images and register counters. The IEEE row of the hash is checked against zlib's `crc32` through DPI-C. The block-level testbench (`dv/top`) drives both lanes with random gaps, an APB master, an AXI4 memory with random latency, backpressure and injected SLVERR, and a report sink with backpressure, and checks every drained image, report and estimate bit for bit, the count-min bounds and the error bound e^-d. Besides directed tests, it runs a random stress test that mixes traffic, report backpressure, drain errors, register traffic, swaps from every source and resets of one to eight cycles. The update core has its own testbench (`dv/core`), which also runs the concurrent versions of the formal properties, and the hash, drain, reporter, update engine and the shared FIFOs, skid buffer and RAM wrappers have unit tests. Tests start from a random register state with assertions on.
 
 | Check | Result | Command |
 |---|---|---|
-| Tests in `dv/tests.list` | 80 listed, all required, all passing | `make test` |
-| Line coverage of the RTL (Verilator blocks) | 100% (359 of 359) | `make coverage` |
-| Branch coverage of the RTL | 99.7% (309 of 310), 15 waived points with reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Tests in `dv/tests.list` | 143 listed, all required, all passing | `make test` |
+| Line coverage of the RTL (Verilator blocks) | 100% (374 of 374) | `make coverage` |
+| Branch coverage of the RTL | 99.7% (329 of 330), 15 waived points with reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Test-plan cover points (`doc/test_plan.rst`) | all hit | `make coverage` |
 | Mutants (30 deliberate one-line faults, `doc/mutants.rst`) | 29 killed, 1 proved equivalent, none survived | `make mutants` |
+| SymbiYosys proofs of the update core at the formal build's size (two lanes, two rows of eight 8-bit counters, `doc/formal.rst`): results equal the sequential model (free input, depth 12; two updates and one marker, depth 18), nothing lost or doubled across swaps (free input, depth 16), progress (free input, depth 34), RAM and queue bounds (unbounded), 13 cover points | all pass, 383 s on three jobs | `make formal` |
+| Deeper proofs: swap to depth 17 and two updates to depth 22 | both pass | `make formal-deep` |
+| Gate-level run of the small build's netlist from unknown state (`top_smoke_small`, and a check that every control output is known after reset, on the netlist and on the RTL) | test passes, every control output known after reset on the netlist and on the RTL | `make gatesim` |
 | Murphi models of the pipeline and the epoch handshake (`doc/model_check.rst`) | all four pass | `make model` |
 
 ## Known issues
 
 These are the open points as of this version, each with its reason.
 
-- Layout, equivalence and gate-level checks (`make pnr`) are not written and have not been run. Timing is therefore shown only by synthesis before layout, and the hold and fast-corner checks of a release are missing.
-- The SymbiYosys proofs of the core (`make formal`, `doc/formal.rst`) all pass but fall short of the depth aimed at: the proof that results equal the sequential model reaches depth 13 with free input, and the deeper proofs (depth 18, progress 30) allow only two updates and one marker. They run outside `make ci` because they take about 20 minutes, and their SVA versions are not yet bound into the core testbench.
-- The clock gates of the wide register groups (design guide, section "Clock gating") are timed only by synthesis before layout. No clock tree has been built, so the insertion delay of the gated clocks and the hold check at each gate are not yet shown. Each gated register keeps its enable multiplexer as well, so gating saves clock power but no area.
+- The layouts of `make pnr` cover the update engine, the scoreboard's match and issue stages and one bank, not the whole block, and no chip-level layout of the large build exists. The router's own DRC is the only design-rule check; no KLayout DRC or LVS was run. Power figures use default switching activity, so the saving of the clock gates is not measured.
+- The bank's tile placement needed four layout runs. The rule it now follows (tile pin edges clear of the M4 grid lines and each tile pair on the M5 strap pitch) was worked out from those runs, not from the rule deck, and may need revisiting if the tile or the floorplan changes.
+- The gate-level run (`make gatesim`) uses the small build with zero delay, and only `top_smoke_small` runs on its netlist under the target.
+- The proof that results equal the sequential model with free input reaches depth 12, against the aim of about 20. Step 12 did not finish in two attempts (34 minutes with 32-bit counters, 12 minutes with the formal build's 8-bit counters), so its window holds folds and a fold chain but no forwarded result. Forwarding from C, H1 and H2, the pair-word wait and a marker between read and write are proved only with two updates and one marker (`order_pairs`, depth 18, and depth 22 in `make formal-deep`). A victim forward from H2 and counter saturation fall inside no proof of `make ci`, and the deep cover run (`cover_deep`) stopped at step 17 with 14 of its 15 points reached. The large and small builds are covered by the same properties in simulation only.
+- Every gated register keeps its own enable, and each gate's enable covers the enables of the registers that it clocks, which the formal model of the gate relies on. No automatic check enforces that rule; every group was checked by reading.
+- The key FIFO holds exactly the 32 keys that the large build's pipeline can hold. The bound is derived in the design guide and checked by assertions in every test, not proved.
 - Hash rows 2 and 3 (CRC-32K and CRC-32Q in the reflected form of the specification) are checked only against the project's own implementations, because no standard check values exist for those forms. Rows 0 and 1 are checked against zlib and the standard CRC-32C check value.
-- The registers and the epoch manager have no unit tests of their own. They are tested through the top-level tests only, among them the directed tests `top_cfg_split_apply`, `top_timer_period`, `top_swap_held` and `top_irq_rules`.
+- The registers and the epoch manager have no unit tests of their own. They are tested through the top-level tests only, among them `top_cfg_split_apply`, `top_timer_period`, `top_swap_held`, `top_irq_rules`, the `top_rep_*` tests and the stress test.
 - The timer is not run at the upper limit of `PERIOD` (20,000,000 cycles). `top_timer_period` only checks that no timer swap comes within 250,000 cycles at that setting.
+- The top-level testbench ends a swap at its drain's last write response and does not follow the marker through the reporter, which the ports do not show. It also takes the first cycle with `s_axis_tready_o` low after a request as the marker's cycle, so the tests that check that cycle keep the queues from filling around it.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - The drain always sends a burst's data after its address. The other order, which the interface also allows, is therefore never exercised, and the test plan has no cover point for it.
 - Verilator runs of the top-level testbench take 5 to 9 minutes to build, so only `top_smoke` runs in Verilator under `make test`. `make coverage` builds and runs the rest in Verilator.
