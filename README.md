@@ -93,7 +93,7 @@ Layout by `make pnr` (synthesis, then placement and routing under the stock Open
 | `tcms_sb_issue` | 8,239 (14) | 939 | all 8,775 | 0 | 1,078 | 32 | 1,240 | 6 | 0.18 / 0.28 | proved |
 | `tcms_bank` (8 tiles) | 2,115 (4) | 2,497 | all 2,760 | 0 | 1,418 | 34 | 1,640 | 41 | 18.5 / 18.7 | proved |
 
-The tile write mask of each RAM wrapper, which the netlist as written drives from one gate per half to 128 tile pins (-2,912 ps when timed unbuffered after `make synth`), is buffered in the bank layout and meets setup with 1,476 ps at WC and 1,658 ps at BC. Power uses the flow's default switching activity. These layouts ran on this version's RTL before its last merge, which made the counter and weight widths parameters of the configuration packages for the formal build; the units were not laid out again after it.
+The tile write mask of each RAM wrapper, which the netlist as written drives from one gate per half to 128 tile pins (-2,912 ps when timed unbuffered after `make synth`), is buffered in the bank layout and meets setup with 1,476 ps at WC and 1,658 ps at BC. Power uses the flow's default switching activity.
 
 ## Verification
 
