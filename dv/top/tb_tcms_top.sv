@@ -2942,6 +2942,233 @@ module tb_tcms_top;
          ));
   endtask
 
+
+  // Run each test in a process of its own. A simulator that inlines tasks then builds one
+  // process per test instead of a single process that holds every test.
+  bit test_go = 1'b0;
+  bit test_end = 1'b0;
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hash") begin
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "smoke") begin
+      test_smoke();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "same_keys") begin
+      test_same_keys();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "gaps_backpressure") begin
+      test_gaps_backpressure();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "partial_collision") begin
+      test_partial_collision();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "swap_in_flight") begin
+      test_swap_in_flight();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "saturation") begin
+      test_saturation();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "slverr_reset") begin
+      test_slverr_reset();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "reset_traffic") begin
+      test_reset_traffic();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cfg_marker") begin
+      test_cfg_marker();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "swap_sources") begin
+      test_swap_sources();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "filter_full") begin
+      test_filter_full();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "weight_zero") begin
+      test_weight_zero();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cfg_split_apply") begin
+      test_cfg_split_apply();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "timer_period") begin
+      test_timer_period();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "swap_held") begin
+      test_swap_held();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "irq_rules") begin
+      test_irq_rules();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "apb_regs") begin
+      test_apb_regs();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "irq") begin
+      test_irq();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "throughput_uniform") begin
+      run_throughput(1'b0);
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "throughput_zipf") begin
+      run_throughput(1'b1);
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "idle") begin
+      test_idle();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "drain_cycles") begin
+      test_drain_cycles();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "swap_stall") begin
+      test_swap_stall();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "random_mix") begin
+      test_random_mix();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "stress") begin
+      test_stress();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (!(test_name inside {
+          "hash", "smoke", "same_keys", "gaps_backpressure", "partial_collision", "swap_in_flight",
+          "saturation", "slverr_reset", "reset_traffic", "cfg_marker", "swap_sources", "filter_full",
+          "weight_zero", "cfg_split_apply", "timer_period", "swap_held", "irq_rules", "apb_regs",
+          "irq", "throughput_uniform", "throughput_zipf", "idle", "drain_cycles", "swap_stall",
+          "random_mix", "stress"
+        })) begin
+      test_reports(test_name);
+      test_end = 1'b1;
+    end
+  end
+
   int unsigned tb_seed;
 
   initial begin
@@ -2959,35 +3186,8 @@ module tb_tcms_top;
     u_sink.stall_percent = 0;
     check_hashes();
 
-    case (test_name)
-      "hash": ;
-      "smoke": test_smoke();
-      "same_keys": test_same_keys();
-      "gaps_backpressure": test_gaps_backpressure();
-      "partial_collision": test_partial_collision();
-      "swap_in_flight": test_swap_in_flight();
-      "saturation": test_saturation();
-      "slverr_reset": test_slverr_reset();
-      "reset_traffic": test_reset_traffic();
-      "cfg_marker": test_cfg_marker();
-      "swap_sources": test_swap_sources();
-      "filter_full": test_filter_full();
-      "weight_zero": test_weight_zero();
-      "cfg_split_apply": test_cfg_split_apply();
-      "timer_period": test_timer_period();
-      "swap_held": test_swap_held();
-      "irq_rules": test_irq_rules();
-      "apb_regs": test_apb_regs();
-      "irq": test_irq();
-      "throughput_uniform": run_throughput(1'b0);
-      "throughput_zipf": run_throughput(1'b1);
-      "idle": test_idle();
-      "drain_cycles": test_drain_cycles();
-      "swap_stall": test_swap_stall();
-      "random_mix": test_random_mix();
-      "stress": test_stress();
-      default: test_reports(test_name);
-    endcase
+    test_go = 1'b1;
+    wait (test_end);
     if (test_name != "hash") begin
       finish_test(1'b1);
     end
