@@ -18,8 +18,8 @@ SIM_TEST_INIT = --two-state=random:{seed} --two-state-module {module}
 SIM_TEST_C = {file} -sv_lib $(ZLIB_LIB)
 
 # Verilator runs of the same testbenches. They compile without optimization, because the top
-# testbench's test process becomes one C++ coroutine of about 150,000 lines, which took over
-# 30 minutes at the default level and about 2 minutes at -O0. Coverage sets its own levels.
+# testbench is large and these runs are short: its build took about 7 minutes at the default
+# level and about 2 minutes at -O0. Coverage sets its own levels.
 VSIM_OPT = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VSIM_TEST_BUILD = $(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique -j 4 $(VSIM_OPT) -f {design} -f {models} -f {tb} --top-module {top} {params} {c} --Mdir {dir}/obj -o sim
 VSIM_TEST_PARAM = -G{name}={value}
