@@ -127,5 +127,5 @@ These are the open points as of this version, each with its reason.
 - The top-level testbench ends a swap at its drain's last write response and does not follow the marker through the reporter, which the ports do not show. It also takes the first cycle with `s_axis_tready_o` low after a request as the marker's cycle, so the tests that check that cycle keep the queues from filling around it.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - The drain always sends a burst's data after its address. The other order, which the interface also allows, is therefore never exercised, and the test plan has no cover point for it.
-- Verilator runs of the top-level testbench take 5 to 9 minutes to build, so only `top_smoke` runs in Verilator under `make test`. `make coverage` builds and runs the rest in Verilator.
+- Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`. `make coverage` builds and runs the rest in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
