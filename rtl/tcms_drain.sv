@@ -423,7 +423,7 @@ module tcms_drain
   assign m_axi_awprot_o  = '0;
   assign m_axi_awvalid_o = awvalid_q;
 
-  // Send a burst's data only after its address, so no slave has to buffer data ahead of it
+  // Widen each counter to its image field
   always_comb begin
     m_axi_wdata_o = '0;
     for (int c = 0; c < CountersPerBeat; c++) begin
@@ -435,6 +435,8 @@ module tcms_drain
 
   assign m_axi_wstrb_o  = '1;
   assign m_axi_wlast_o  = fifo_head_valid[0] && fifo_head[0].last;
+
+  // Send a burst's data only after its address, so no slave has to buffer data ahead of it
   assign m_axi_wvalid_o = fifo_head_valid[0] && (write_open_q != '0);
 
   // Response channel
