@@ -52,6 +52,7 @@ module tcms_axi_mem_bfm #(
   int unsigned             w_stall_percent = 0;
   int unsigned             b_stall_percent = 0;
   bit                      slverr_burst             [longint unsigned];
+  logic            [  1:0] response_burst           [longint unsigned];
   bit                      held_response_valid = 1'b0;
   longint unsigned         held_response;
   longint unsigned         held_response_until;
@@ -105,6 +106,11 @@ module tcms_axi_mem_bfm #(
 
   function automatic void inject_slverr(longint unsigned burst_number);
     slverr_burst[burst_number] = 1'b1;
+  endfunction
+
+  // Answer one burst with a given response code
+  function automatic void inject_response(longint unsigned burst_number, logic [1:0] resp);
+    response_burst[burst_number] = resp;
   endfunction
 
   function automatic logic [31:0] read_word(logic [63:0] addr);
@@ -198,7 +204,9 @@ module tcms_axi_mem_bfm #(
         end
         complete_data_bursts--;
         response_queue.push_back('{due: cycle + draw_latency(),
-                                 resp: slverr_burst.exists(burst.number) ? RespSlvErr : RespOkay,
+                                 resp: response_burst.exists(burst.number) ?
+                                     response_burst[burst.number] :
+                                     slverr_burst.exists(burst.number) ? RespSlvErr : RespOkay,
                                  number: burst.number});
       end
 
