@@ -2911,6 +2911,7 @@ module tb_tcms_top;
 
   `include "tb_tcms_top_stress.svh"
   `include "tb_tcms_top_reports.svh"
+  `include "tb_tcms_top_rules.svh"
 
   // ------------------------------------------------------------------
   // Test selection and end checks
@@ -3163,8 +3164,16 @@ module tb_tcms_top;
           "weight_zero", "cfg_split_apply", "timer_period", "swap_held", "irq_rules", "apb_regs",
           "irq", "throughput_uniform", "throughput_zipf", "idle", "drain_cycles", "swap_stall",
           "random_mix", "stress"
-        })) begin
+        }) && test_name.substr(0, 5) != "rules_") begin
       test_reports(test_name);
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name.substr(0, 5) == "rules_") begin
+      test_rules(test_name);
       test_end = 1'b1;
     end
   end
