@@ -234,6 +234,36 @@ The ``top_rep_*`` tests aim at rules of the interface specification that the tes
    * - Random rounds with key pools around the filter size, aliased keys, pairs in one cycle, sink holds and new sets at once or at a marker
      - ``top_rep_random_*``
 
+Registers, epochs and meeting requests
+======================================
+
+The ``top_rules_*`` tests aim at rules of the sections "Registers", "Epochs" and "Where requests meet" of the Titania-CMS interface that the tests above do not check directly. Like the ``top_rep_*`` tests, they add no cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Feature or corner case
+     - Tests
+   * - The timer keeps its count while ``CTRL.TIMER_EN`` or ``CTRL.ENABLE`` is 0, a lower ``PERIOD`` applies to the running count, and a count already past it raises a request as soon as the timer runs again
+     - ``top_rules_timer_hold``
+   * - A drain that outlasts two timer periods holds two timer requests, starts one swap in the cycle after its last write response, and the next timer marker follows a full period later
+     - ``top_rules_timer_held``
+   * - Tick edges with ``CTRL.TICK_EN`` at 0, ``CTRL.TICK_EN`` set under a high tick, a tick held high through a whole drain, and pulses of the minimum width during a drain, each held and counted
+     - ``top_rules_tick_edges``
+   * - A command in the first cycle after reset and a tick edge during the clear are held and counted, and one swap follows the clear, with the block disabled or with updates waiting through the clear
+     - ``top_rules_held_in_clear``, ``top_rules_held_in_clear_lanes`` and their small-build lines
+   * - EXOKAY, SLVERR and DECERR responses count as errors, ``STATUS.IMAGE_BAD`` and ``LAST_EPOCH`` keep the last finished drain while the next one runs, the first failing address is kept while ``INT_STATUS.DRAIN_ERR`` is set and captured again above 4 GiB after its clear, and a ``DRAIN_BASE`` write during a drain moves only the next image
+     - ``top_rules_drain_responses``
+   * - ``UPDATES`` cleared in a cycle in which every lane is accepted, ``STALL_CYCLES`` cleared in a stalled cycle, and ``REPORTS`` and ``STATUS.IDLE`` while a report waits for ``m_axis_tready_i``
+     - ``top_rules_counter_clears``, ``top_rules_counter_clears_small``
+   * - ``CMD.SWAP`` and a tick edge whose requests fall in one cycle count once in ``HELD_SWAPS``, during a drain and while a swap is held, and twice when they are one cycle apart
+     - ``top_rules_held_sources_once``
+   * - ``SEED1``, ``KEY_MASK2`` and ``MODE`` written in the cycle a marker takes an armed set wait for the next ``CMD.APPLY``, and ``CMD.SWAP`` with ``CMD.APPLY`` in one write applies the set at that swap
+     - ``top_rules_marker_pending``
+   * - Hits do not renew a filter entry, so the 65th key replaces the first key entered, also when a lane hits the replaced key in the same cycle
+     - ``top_rules_filter_oldest``, ``top_rules_filter_oldest_small``
+
 Random stress
 =============
 
