@@ -78,47 +78,7 @@ module tb_tcms_gate_reset;
   logic                                       pslverr;
   logic                                       irq;
 
-  tcms_top u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .s_axis_tvalid_i(s_tvalid),
-      .s_axis_tready_o(s_tready),
-      .s_axis_tdata_i (s_tdata),
-      .s_axis_tuser_i (s_tuser),
-      .m_axis_tvalid_o(m_tvalid),
-      .m_axis_tready_i(m_tready),
-      .m_axis_tdata_o (m_tdata),
-      .m_axi_awid_o   (awid),
-      .m_axi_awaddr_o (awaddr),
-      .m_axi_awlen_o  (awlen),
-      .m_axi_awsize_o (awsize),
-      .m_axi_awburst_o(awburst),
-      .m_axi_awcache_o(awcache),
-      .m_axi_awprot_o (awprot),
-      .m_axi_awvalid_o(awvalid),
-      .m_axi_awready_i(awready),
-      .m_axi_wdata_o  (wdata),
-      .m_axi_wstrb_o  (wstrb),
-      .m_axi_wlast_o  (wlast),
-      .m_axi_wvalid_o (wvalid),
-      .m_axi_wready_i (wready),
-      .m_axi_bid_i    (bid),
-      .m_axi_bresp_i  (bresp),
-      .m_axi_bvalid_i (bvalid),
-      .m_axi_bready_o (bready),
-      .paddr_i        (paddr),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pprot_i        (pprot),
-      .prdata_o       (prdata),
-      .pready_o       (pready),
-      .pslverr_o      (pslverr),
-      .epoch_tick_i   (epoch_tick),
-      .irq_o          (irq)
-  );
+  `include "tb_tcms_top_dut.svh"
 
   int unsigned errors = 0;
   int unsigned cycle = 0;
