@@ -1,8 +1,10 @@
 # Gate-level simulation of one synthesized build
 
-# The small build keeps the netlist and the run short
+# The small build keeps the netlist and the runs short. Besides the smoke
+# test, the register test covers the register decode and its error responses,
+# and the report test a full report queue with markers waiting behind it.
 GATESIM_BUILD ?= small
-GATESIM_TEST ?= top_smoke_small
+GATESIM_TESTS ?= top_smoke_small top_apb_regs_small top_rep_report_backpressure_small
 GATESIM_DIR = $(BUILD)/gatesim
 GATESIM_NETLIST = $(GATESIM_DIR)/tcms_top_$(GATESIM_BUILD).v
 GATESIM_SOURCES = $(wildcard rtl/*.sv rtl/*.svh) rtl/tcms_$(GATESIM_BUILD).f \
@@ -24,7 +26,9 @@ RTL_SIM = $(SIM) sim --timescale 1ns/1ps -f rtl/tcms_$(GATESIM_BUILD).f -f rtl/s
 GATESIM_TOP_TB = -f dv/gate/tb_tcms_top_netlist.f --top tb_tcms_top
 GATESIM_RESET_TB = -f dv/gate/tb_tcms_gate_reset.f --top tb_tcms_gate_reset
 
-# A run passes on exit 0 with its pass line and no error line
+# A run passes on exit 0 with its pass line and no error line. A run without
+# a limit in the test list stops after GATESIM_LIMIT seconds.
+GATESIM_LIMIT ?= 600
 GATESIM_JUDGE = grep -q '^TEST PASSED' $(1) && ! grep -Eq '^(ERROR|FATAL)|TEST FAILED' $(1)
 
 .PHONY: gatesim gatesim-netlist
@@ -42,42 +46,49 @@ $(GATESIM_NETLIST): $(GATESIM_SOURCES)
 	echo "gatesim: synthesis done in $$(( $$(date +%s) - start )) s"
 	@[ -s $@ ] || { echo "gatesim: synthesis wrote no netlist $@" >&2; exit 1; }
 
-# Run the netlist test, then the reset check on the netlist and on the RTL.
-# The netlist test takes its seed, DPI-C file and plusargs from the test
-# list but not its random start state, so the netlist starts unknown.
+# Run the netlist tests, then the reset check on the netlist and on the RTL.
+# Each netlist test takes its seed, DPI-C file, plusargs and wall-time limit
+# from the test list but not its random start state, so the netlist starts
+# unknown. A test missing from the list, or of another build or testbench,
+# fails the target.
 gatesim: $(GATESIM_NETLIST)
 	@if [ ! -d "$(CELL_MODEL_DIR)" ] || [ -z "$(GATESIM_CELLS)" ]; then \
 	  echo "gatesim: no cell models in '$(CELL_MODEL_DIR)' (is FLOW_HOME set?)" >&2; exit 1; \
 	fi
 	@status=0; \
 	run() { \
-	  label=$$1; log=$(GATESIM_DIR)/$$1.log; shift; \
+	  label=$$1; limit=$$2; log=$(GATESIM_DIR)/$$1.log; shift 2; \
 	  echo "gatesim: $$label running"; \
 	  start=$$(date +%s); \
 	  echo "$$ $$*" > $$log; \
-	  "$$@" >> $$log 2>&1; code=$$?; \
+	  timeout --kill-after=10 $$limit "$$@" >> $$log 2>&1; code=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if [ $$code -eq 0 ] && $(call GATESIM_JUDGE,$$log); then \
 	    echo "gatesim: $$label PASS in $$seconds s"; \
+	  elif [ $$code -eq 124 ]; then \
+	    echo "gatesim: $$label FAIL, stopped at its limit of $$limit s, see $$log"; status=1; \
 	  else \
 	    echo "gatesim: $$label FAIL (exit $$code) in $$seconds s, see $$log"; \
 	    grep -E -m 3 '^(ERROR|FATAL)|TEST FAILED' $$log; status=1; \
 	  fi; \
 	}; \
-	line=$$(awk -v name=$(GATESIM_TEST) '$$1 == name' $(TEST_LIST)); \
-	set -- $$line; \
-	if [ "$$1" != "$(GATESIM_TEST)" ] || [ "$$2" != "$(GATESIM_BUILD)" ] || [ "$$3" != tb_tcms_top ]; then \
-	  echo "gatesim: $(GATESIM_TEST) is not a tb_tcms_top test of the $(GATESIM_BUILD) build in $(TEST_LIST)" >&2; \
-	  exit 1; \
-	fi; \
-	seed=$$5; options=""; shift 6; \
-	for field in "$$@"; do \
-	  case $$field in \
-	    c=*) options="$$options $${field#c=} -sv_lib $(ZLIB_LIB)";; \
-	    +*) options="$$options $$field";; \
-	  esac; \
+	for test in $(GATESIM_TESTS); do \
+	  line=$$(awk -v name=$$test '$$1 == name' $(TEST_LIST)); \
+	  set -- $$line; \
+	  if [ "$$1" != "$$test" ] || [ "$$2" != "$(GATESIM_BUILD)" ] || [ "$$3" != tb_tcms_top ]; then \
+	    echo "gatesim: netlist_$$test FAIL, not a tb_tcms_top test of the $(GATESIM_BUILD) build in $(TEST_LIST)"; \
+	    status=1; continue; \
+	  fi; \
+	  seed=$$5; limit=$(GATESIM_LIMIT); options=""; shift 6; \
+	  for field in "$$@"; do \
+	    case $$field in \
+	      c=*) options="$$options $${field#c=} -sv_lib $(ZLIB_LIB)";; \
+	      timeout=*) limit=$${field#timeout=};; \
+	      +*) options="$$options $$field";; \
+	    esac; \
+	  done; \
+	  run netlist_$$test $$limit $(GATE_SIM) $(GATESIM_TOP_TB) --seed $$seed $$options; \
 	done; \
-	run netlist_$(GATESIM_TEST) $(GATE_SIM) $(GATESIM_TOP_TB) --seed $$seed $$options; \
-	run netlist_reset_$(GATESIM_BUILD) $(GATE_SIM) $(GATESIM_RESET_TB); \
-	run rtl_reset_$(GATESIM_BUILD) $(RTL_SIM) $(GATESIM_RESET_TB); \
+	run netlist_reset_$(GATESIM_BUILD) $(GATESIM_LIMIT) $(GATE_SIM) $(GATESIM_RESET_TB); \
+	run rtl_reset_$(GATESIM_BUILD) $(GATESIM_LIMIT) $(RTL_SIM) $(GATESIM_RESET_TB); \
 	exit $$status
