@@ -32,7 +32,7 @@ help:
 	@echo "  model     run the protocol models"
 	@echo "  synth     synthesize the full-size design"
 	@echo "  pnr       lay out and prove each unit of PNR_UNITS ($(PNR_UNITS)), then run gatesim"
-	@echo "  gatesim   run the small build's netlist: one top-level test and the reset check"
+	@echo "  gatesim   run the small build's netlist: three top-level tests and the reset check"
 	@echo "  mutants   run the mutant table"
 	@echo "  coverage  line, branch and cover-point coverage in Verilator"
 	@echo "  formal    bounded and unbounded proofs of the core, also run by ci"
