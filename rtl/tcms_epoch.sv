@@ -54,6 +54,7 @@ module tcms_epoch
   logic   start_swap;
   logic   held_q;
   logic   held_d;
+  logic   held_after_clear;
   logic   drain_start_q;
   logic   draining_q;
   epoch_t epoch_q;
@@ -100,8 +101,14 @@ module tcms_epoch
       held_d = 1'b0;
     end else if (held_event_o) begin
       held_d = 1'b1;
+    end else if (marker_take_i) begin
+      held_d = 1'b0;
     end
   end
+
+  // Request the marker of a swap held over the clear in the first cycle after
+  // it, so that the intake takes it ahead of the updates that waited
+  assign held_after_clear = held_q && !busy_q && !clearing_i;
 
   // Marker request until the intake takes it
   always_comb begin
@@ -170,7 +177,7 @@ module tcms_epoch
     end
   end
 
-  assign marker_req_o  = marker_req_q;
+  assign marker_req_o  = marker_req_q || held_after_clear;
   assign drain_start_o = drain_start_q;
   assign epoch_o       = epoch_q;
   assign swap_busy_o   = busy_q;
@@ -180,13 +187,13 @@ module tcms_epoch
 
   // Protocol checks
   `TCMS_ASSERT_KNOWN(TakeKnown_A, marker_take_i)
-  `TCMS_ASSERT(TakeOnRequest_A, marker_take_i |-> marker_req_q)
+  `TCMS_ASSERT(TakeOnRequest_A, marker_take_i |-> marker_req_o)
   `TCMS_ASSERT(ReqHeld_A, marker_req_q && !marker_take_i |=> marker_req_q)
   `TCMS_ASSERT(OneSwapAtOnce_A, marker_req_q |-> !busy_q)
   `TCMS_ASSERT(FlushInSwap_A, flush_done_i |-> busy_q && !drain_seen_q)
   `TCMS_ASSERT(DrainDoneInSwap_A, drain_done_i |-> busy_q && !drain_seen_q)
   `TCMS_ASSERT(SeenInSwap_A, marker_seen_i |-> busy_q && !marker_seen_q)
-  `TCMS_ASSERT(HeldProceeds_A, held_q |-> busy_q || clearing_i || start_swap)
+  `TCMS_ASSERT(HeldProceeds_A, held_q |-> busy_q || clearing_i || start_swap || marker_take_i)
   `TCMS_ASSERT(TimerInRange_A, timer_q <= timer_t'(MaxPeriod))
 
 endmodule
