@@ -1,0 +1,2 @@
+// Epoch manager testbench
+dv/unit/tb_tcms_epoch.sv

@@ -1,0 +1,2 @@
+// Register block testbench
+dv/unit/tb_tcms_regs.sv
