@@ -3,7 +3,7 @@
 COVERAGE_DIR ?= $(BUILD)/coverage
 COVERAGE_LIST ?= $(TEST_LIST)
 COVERAGE_BUILDS ?= large small
-COVERAGE_TOPS ?= tb_tcms_top tb_tcms_core tb_tcms_update tb_tcms_drain tb_tcms_reporter \
+COVERAGE_TOPS ?= tb_tcms_top tb_tcms_core tb_tcms_update tb_tcms_drain tb_tcms_reporter tb_tcms_regs tb_tcms_epoch \
   tb_tcms_hash tb_tcms_fifo tb_tcms_ram_1r1w tb_tcms_skid tb_tcms_fifo_ram tb_tcms_ram_1r1w_wide
 COVERAGE_WAIVERS ?= dv/coverage_waivers.txt
 
