@@ -234,6 +234,40 @@ The ``top_rep_*`` tests aim at rules of the interface specification that the tes
    * - Random rounds with key pools around the filter size, aliased keys, pairs in one cycle, sink holds and new sets at once or at a marker
      - ``top_rep_random_*``
 
+Register block and epoch manager
+================================
+
+The ``regs_*`` and ``epoch_*`` tests drive ``tcms_regs`` and ``tcms_epoch`` at their own ports and compare every output in every cycle with models of the register map and of the swap rules, written from the interface specification. The testbench plays the intake, the core and the drain around the unit. Like the ``top_rep_*`` tests they add no cover points, because the cover points are bound to ``tcms_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Feature or corner case
+     - Tests
+   * - The reset value of every register, a read in the first cycle after reset, and a write in the first cycle after a reset asserted between clock edges during a transfer
+     - ``regs_large``, ``regs_small``
+   * - Every register read and written with its access type, every unmapped word with ``pslverr_o``, address bits ``[1:0]`` ignored, ``prdata_o`` at 0 outside read access phases, and ``PERIOD`` at both limits and beyond them
+     - ``regs_large``, ``regs_small``
+   * - The pending set applied at a marker after ``CMD.APPLY`` and kept without it, applied at once while disabled, idle and uncounted, kept pending after a counted update or while busy, an immediate ``CMD.APPLY`` that clears an earlier pending one, and a pending write or ``CMD.APPLY`` in the marker cycle
+     - ``regs_large``, ``regs_small``
+   * - Each interrupt bit raised by its event and masked by ``INT_ENABLE``, writes of zeros, other bits and bits above the field, a W1C in the cycle of a new event, and the first failing address kept while ``DRAIN_ERR`` is set, also for an error in the cycle of its clear
+     - ``regs_large``, ``regs_small``
+   * - RC counters cleared by any write, also in a counting cycle, and wrapping past 2^32-1. The counter register is forced to 2^32-2 first, because counting that far takes too long.
+     - ``regs_large``, ``regs_small``
+   * - A swap requested by the command in the next cycle, by the tick three cycles after its edge and by the timer, and all three in one cycle making one swap
+     - ``epoch_sources``
+   * - Requests at a waiting marker merge uncounted, requests during a swap or the clear are held and counted once per cycle, a held swap is requested in the cycle after the swap ends, a request in its last cycle starts a swap at once, a request in the marker cycle is held, and a reset falls in a swap with one held
+     - ``epoch_held``
+   * - ``PERIOD`` lowered to the running count, below it and just above it, also while the timer is paused, and raised above it, with the count held while ``CTRL.ENABLE`` or ``CTRL.TIMER_EN`` is 0
+     - ``epoch_period``
+   * - The timer at the upper limit of ``PERIOD`` (20,000,000 cycles) requests its marker exactly 20,000,001 cycles after the marker that restarted it, and never earlier
+     - ``epoch_period_max``
+   * - Random requests from every source, waiting markers, drains of random length and markers that pass the reporter after the drain, with quiet stretches in which the timer fires
+     - ``epoch_random``, ``epoch_random_small``
+   * - ``STATUS.SWAP_BUSY`` in the cycle in which the marker is taken (a known issue: the unit drives it low in that cycle)
+     - ``epoch_busy_marker``
+
 Random stress
 =============
 
