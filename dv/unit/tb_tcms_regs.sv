@@ -827,9 +827,9 @@ module tb_tcms_regs;
 
     // CMD.APPLY while enabled waits for the marker
     apb_write(RegCmd, 32'h2);
-    expect_read(RegStatus, expected_read(RegStatus), "STATUS with APPLY_PENDING");
-    if (!model_apply_pending) begin
-      fail("model: CMD.APPLY while enabled is not pending");
+    apb_read(RegStatus, data);
+    if (data[4] !== 1'b1) begin
+      fail("STATUS.APPLY_PENDING is 0 after CMD.APPLY while enabled");
     end
     idle_cycles(3);
     event_cycle(marker);
@@ -887,7 +887,10 @@ module tb_tcms_regs;
     apb_write(RegCmd, 32'h2);
     apb_write(RegCtrl, 32'h0);
     apb_write(RegCmd, 32'h2);
-    expect_read(RegStatus, expected_read(RegStatus) & ~32'h10, "STATUS after CMD.APPLY at once");
+    apb_read(RegStatus, data);
+    if (data[4] !== 1'b0) begin
+      fail("STATUS.APPLY_PENDING is 1 after CMD.APPLY at once");
+    end
 
     // Not idle: pending, and the block becoming idle does not apply it
     status_in.idle = 1'b0;
@@ -910,9 +913,11 @@ module tb_tcms_regs;
 
   // Interrupt raise, mask and clear, and the first failing address
   task automatic interrupts();
-    events_t events;
+    events_t     events;
+    logic [31:0] data;
     $display("[%0t] interrupts", $time);
     apb_write(RegIntEnable, 32'h0);
+    apb_write(RegIntStatus, 32'h1F);
     for (int unsigned bit_index = 0; bit_index < IntBits; bit_index++) begin
       events = no_events();
       case (bit_index)
@@ -926,7 +931,14 @@ module tb_tcms_regs;
       idle_cycles(2);
       apb_write(RegIntEnable, 32'(1 << bit_index));
       idle_cycles(1);
+      if (irq !== 1'b1) begin
+        fail($sformatf("irq low with INT_STATUS bit %0d set and enabled", bit_index));
+      end
       apb_write(RegIntEnable, 32'h1F & ~32'(1 << bit_index));
+      idle_cycles(1);
+      if (irq !== 1'b0) begin
+        fail($sformatf("irq high with only INT_STATUS bit %0d set, which is masked", bit_index));
+      end
       apb_write(RegIntEnable, 32'h1F);
 
       // Writes of zeros, of other bits and of bits above the field change nothing
@@ -936,10 +948,11 @@ module tb_tcms_regs;
 
       // A clear in the cycle of a new event keeps the bit
       apb_write(RegIntStatus, 32'(1 << bit_index), events);
-      if (!model_int_status[bit_index]) begin
-        fail("model: clear with event cleared the bit");
+      apb_read(RegIntStatus, data);
+      if (data[bit_index] !== 1'b1) begin
+        fail($sformatf("INT_STATUS bit %0d cleared by a W1C in the cycle of its event",
+                       bit_index));
       end
-      idle_cycles(1);
       apb_write(RegIntStatus, 32'(1 << bit_index));
       idle_cycles(1);
 
