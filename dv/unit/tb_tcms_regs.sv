@@ -353,8 +353,9 @@ module tb_tcms_regs;
     logic [31:0] want_rdata;
     logic        want_err;
     if (!rst_n) begin
-      if (pready !== 1'b0 || pslverr !== 1'b0 || irq !== 1'b0) begin
-        fail($sformatf("pready %b pslverr %b irq %b during reset", pready, pslverr, irq));
+      if (pready !== 1'b0 || pslverr !== 1'b0 || irq !== 1'b0 || prdata !== '0) begin
+        fail($sformatf("pready %b pslverr %b irq %b prdata 0x%08h during reset", pready, pslverr,
+                       irq, prdata));
       end
       return;
     end
