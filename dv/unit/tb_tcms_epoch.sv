@@ -116,7 +116,6 @@ module tb_tcms_epoch;
   longint unsigned    cycles;
   longint unsigned    last_take;
   longint unsigned    last_request_rise;
-  logic               busy_at_marker;
   int unsigned        errors;
   int unsigned        markers;
   int unsigned        held_events;
@@ -166,6 +165,7 @@ module tb_tcms_epoch;
     logic held_now;
     logic start;
     logic busy_expected;
+    logic requested_now;
     logic draining_expected;
 
     // Requests of this cycle
@@ -219,10 +219,11 @@ module tb_tcms_epoch;
     end
 
     // Outputs
-    busy_expected     = model_in_progress || (busy_at_marker && in.marker_take);
+    busy_expected     = model_in_progress || in.marker_take;
     draining_expected = model_flush_previous || model_drain_running;
-    if (marker_req !== model_requested) begin
-      fail($sformatf("marker request %b, expected %b", marker_req, model_requested));
+    requested_now     = model_requested || (model_held && !model_in_progress && !in.clearing);
+    if (marker_req !== requested_now) begin
+      fail($sformatf("marker request %b, expected %b", marker_req, requested_now));
     end
     if (held_event !== held_now) begin
       fail($sformatf("held event %b, expected %b", held_event, held_now));
@@ -236,8 +237,7 @@ module tb_tcms_epoch;
     if (epoch !== model_epoch) begin
       fail($sformatf("epoch %0d, expected %0d", epoch, model_epoch));
     end
-    // The marker cycle itself is checked only when asked for
-    if ((!in.marker_take || busy_at_marker) && swap_busy !== busy_expected) begin
+    if (swap_busy !== busy_expected) begin
       fail($sformatf("swap busy %b, expected %b%s", swap_busy, busy_expected,
                      in.marker_take ? " in the cycle the marker is taken" : ""));
     end
@@ -259,6 +259,8 @@ module tb_tcms_epoch;
       model_held = 1'b0;
     end else if (held_now) begin
       model_held = 1'b1;
+    end else if (in.marker_take) begin
+      model_held = 1'b0;
     end
     if (in.marker_take) begin
       model_drain_ended   = 1'b0;
@@ -799,7 +801,6 @@ module tb_tcms_epoch;
     if (!$value$plusargs("test=%s", test)) begin
       test = "random";
     end
-    busy_at_marker = $test$plusargs("busy_at_marker");
     max_cycles = (test == "period_max") ? 20_200_000 : 4_000_000;
     $display("Epoch test %s: PERIOD %0d to %0d", test, PeriodMin, PeriodMax);
     cycles            = 0;
