@@ -2911,6 +2911,7 @@ module tb_tcms_top;
 
   `include "tb_tcms_top_stress.svh"
   `include "tb_tcms_top_reports.svh"
+  `include "tb_tcms_top_review.svh"
 
   // ------------------------------------------------------------------
   // Test selection and end checks
@@ -3164,7 +3165,8 @@ module tb_tcms_top;
           "irq", "throughput_uniform", "throughput_zipf", "idle", "drain_cycles", "swap_stall",
           "random_mix", "stress"
         })) begin
-      test_reports(test_name);
+      if (test_name.substr(0, 6) == "review_") test_review(test_name);
+      else test_reports(test_name);
       test_end = 1'b1;
     end
   end
