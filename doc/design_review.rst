@@ -142,3 +142,21 @@ The clock gates and the new queue storage changed the architecture, so they were
      - ``make formal`` runs in ``make ci`` on the gated RTL. The rule is checked by reading only (every group was read in the review), and it is listed as a known issue.
      - ``make formal``
 
+
+Review of the RTL
+=================
+
+The RTL of the intake, the epoch manager, the drain, the reporter, the registers, the report FIFO and the top level, and every clock-gate instance, was reviewed in the same way by a reviewer who had no part in it. Each row gives a failing case of the RTL as it stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - ``epoch_tick_i`` is high through a reset, and the first transfer after it sets ``CTRL.TICK_EN``. The tick synchronizer left reset at 0, so the level looked like a rising edge, and a swap was held through the clear and ran after it.
+     - Minor
+     - The tick synchronizer and the edge flop leave reset at 1, so an edge is taken only once the tick has been seen low after reset.
+     - ``top_review_tick_reset`` and ``top_review_tick_reset_small`` (tick high through two resets, then a real edge, then an edge during the clear)

@@ -71,9 +71,12 @@ module tcms_epoch
     end
   end
 
-  // Synchronize the external tick and find its rising edge
+  // Synchronize the external tick and find its rising edge. The synchronizer
+  // and the edge flop leave reset high, so a tick held high through reset is
+  // not taken for an edge until it has been seen low.
   tcms_sync #(
-      .Width(1)
+      .Width     (1),
+      .ResetValue(1'b1)
   ) u_tick_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -126,7 +129,7 @@ module tcms_epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timer_q       <= '0;
-      tick_prev_q   <= 1'b0;
+      tick_prev_q   <= 1'b1;
       marker_req_q  <= 1'b0;
       busy_q        <= 1'b0;
       drain_seen_q  <= 1'b0;
