@@ -53,9 +53,60 @@
     expect_reg(RegHeldSwaps, 1, "HELD_SWAPS after an edge during the clear");
   endtask
 
+  // ------------------------------------------------------------------
+  // STATUS in the cycle a marker is taken
+  // ------------------------------------------------------------------
+
+  // With the block enabled and no traffic, the marker cycle is the one cycle
+  // with s_axis_tready_o low. A swap is in progress from that cycle, so a
+  // STATUS read whose access phase falls in it shows SWAP_BUSY and not IDLE.
+  // Reads follow CMD.SWAP back to back, from two start offsets, so that one
+  // access phase meets the marker cycle whatever its latency.
+  task automatic test_review_status_marker();
+    top_cfg_t        cfg;
+    logic            [31:0] status[$];
+    longint unsigned access_cycle[$];
+    logic            [31:0] data;
+    int unsigned     hits;
+    cfg = random_cfg(0, 1'b0);
+    start(cfg);
+    hits = 0;
+
+    for (int unsigned offset = 0; offset < 2; offset++) begin
+      note($sformatf("CMD.SWAP, then STATUS reads back to back after %0d idle cycles", offset));
+      status.delete();
+      access_cycle.delete();
+      apb_write(RegCmd, 32'(1 << CmdSwap));
+      cycles(offset);
+      for (int unsigned n = 0; n < 8; n++) begin
+        apb_read(RegStatus, data);
+        status.push_back(data);
+        access_cycle.push_back(now());
+      end
+      wait_marker();
+      wait_drain();
+      foreach (status[i]) begin
+        if (access_cycle[i] < last_marker_cycle) continue;
+        if (access_cycle[i] == last_marker_cycle) hits++;
+        note($sformatf("STATUS 0x%02h read %0d cycles after the marker cycle", status[i][7:0],
+                       access_cycle[i] - last_marker_cycle));
+        if (!status[i][StatusSwapBusy]) begin
+          fail($sformatf("STATUS.SWAP_BUSY 0 %0d cycles after the marker cycle",
+                         access_cycle[i] - last_marker_cycle));
+        end
+        if (status[i][StatusIdle]) begin
+          fail($sformatf("STATUS.IDLE 1 %0d cycles after the marker cycle",
+                         access_cycle[i] - last_marker_cycle));
+        end
+      end
+    end
+    if (hits == 0) fail("no STATUS read met the marker cycle; the test needs another offset");
+  endtask
+
   task automatic test_review(string name);
     case (name)
       "review_tick_reset": test_review_tick_reset();
+      "review_status_marker": test_review_status_marker();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
