@@ -439,7 +439,7 @@ Epochs
 Swap requests
 -------------
 
-``tcms_epoch`` merges the timer, ``CMD.SWAP`` (registered once in ``tcms_regs``) and the rising edge of ``epoch_tick_i`` behind ``tcms_sync`` into one request per cycle. The synchronizer and the edge flop leave reset high, so a tick held high through reset is not taken for an edge. A request starts a swap unless a swap is in progress, the clear is running or a marker is already requested. A request that meets a swap in progress or the clear is held in ``held_q``, and a held swap starts as soon as the swap in progress ends. A swap is in progress from the marker's acceptance until both the drain's last response (``drain_done``) and the marker's passage through the reporter (``marker_seen``) have been seen.
+``tcms_epoch`` merges the timer, ``CMD.SWAP`` (registered once in ``tcms_regs``) and the rising edge of ``epoch_tick_i`` behind ``tcms_sync`` into one request per cycle. The synchronizer and the edge flop leave reset high, so a tick held high through reset is not taken for an edge. A request starts a swap unless a swap is in progress, the clear is running or a marker is already requested. A request that meets a swap in progress or the clear is held in ``held_q``, and a held swap starts as soon as the swap in progress ends. A swap is in progress, and ``STATUS.SWAP_BUSY`` reads 1, from the cycle in which the marker is accepted until both the drain's last response (``drain_done``) and the marker's passage through the reporter (``marker_seen``) have been seen.
 
 The marker
 ----------

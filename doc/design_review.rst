@@ -160,3 +160,7 @@ The RTL of the intake, the epoch manager, the drain, the reporter, the registers
      - Minor
      - The tick synchronizer and the edge flop leave reset at 1, so an edge is taken only once the tick has been seen low after reset.
      - ``top_review_tick_reset`` and ``top_review_tick_reset_small`` (tick high through two resets, then a real edge, then an edge during the clear)
+   * - Software writes ``CMD.SWAP`` and reads ``STATUS`` at once. The read's access phase falls in the cycle the marker is taken, in which a swap is already in progress, but ``STATUS`` showed ``SWAP_BUSY`` 0 and ``IDLE`` 1, which also broke the rule that the block is idle for ``CMD.APPLY`` exactly when ``STATUS.IDLE`` is 1.
+     - Minor
+     - The epoch manager reports a swap in progress from the cycle in which the intake takes the marker.
+     - ``top_review_status_marker`` and ``top_review_status_marker_small`` (``STATUS`` read back to back after ``CMD.SWAP`` from two offsets, one access phase in the marker cycle)

@@ -176,7 +176,7 @@ module tcms_epoch
   assign marker_req_o  = marker_req_q;
   assign drain_start_o = drain_start_q;
   assign epoch_o       = epoch_q;
-  assign swap_busy_o   = busy_q;
+  assign swap_busy_o   = busy_q || marker_take_i;
   assign held_o        = held_q;
   assign swap_event_o  = marker_take_i;
   assign draining_o    = draining_q || drain_start_q;
