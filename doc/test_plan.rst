@@ -234,6 +234,22 @@ The ``top_rep_*`` tests aim at rules of the interface specification that the tes
    * - Random rounds with key pools around the filter size, aliased keys, pairs in one cycle, sink holds and new sets at once or at a marker
      - ``top_rep_random_*``
 
+Design review cases
+===================
+
+The ``top_review_*`` tests reproduce the failing cases of the RTL review, listed in the design review under Review of the RTL. They add no cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Feature or corner case
+     - Tests
+   * - ``epoch_tick_i`` high through a reset with ``CTRL.TICK_EN`` set in the first transfer after it, then a real edge, then an edge during the clear
+     - ``top_review_tick_reset``, ``top_review_tick_reset_small``
+   * - ``STATUS`` read in the cycle a marker is taken, and in the cycles after it
+     - ``top_review_status_marker``, ``top_review_status_marker_small``
+
 Random stress
 =============
 
