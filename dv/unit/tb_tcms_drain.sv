@@ -134,6 +134,7 @@ module tb_tcms_drain;
 
   // Slave knobs
   int unsigned           aw_ready_pct;
+  bit                    aw_waits_for_w;
   int unsigned           w_ready_pct;
   int unsigned           latency_min;
   int unsigned           latency_max;
@@ -397,8 +398,15 @@ module tb_tcms_drain;
         end
       end
 
-      awready <= $urandom_range(99) < aw_ready_pct;
-      wready  <= $urandom_range(99) < w_ready_pct;
+      // AXI4 lets a slave wait for WVALID before it raises AWREADY. In that
+      // mode the address of a burst is taken only once its data is offered.
+      if (aw_waits_for_w) begin
+        awready <= $urandom_range(99) < aw_ready_pct && aw_queue.size() == 0
+                   && (wvalid || w_beats.size() != 0);
+      end else begin
+        awready <= $urandom_range(99) < aw_ready_pct;
+      end
+      wready <= $urandom_range(99) < w_ready_pct;
     end
   end
 
@@ -613,8 +621,8 @@ module tb_tcms_drain;
       @(negedge clk);
       if (cycle - start_cycle > WatchdogCycles) begin
         $error("%s: watchdog, no drain_done after %0d cycles", name, WatchdogCycles);
-        errors++;
-        break;
+        $display("TEST FAILED: %0d errors", errors + 1);
+        $finish;
       end
     end
     repeat (4) @(negedge clk);
@@ -645,6 +653,10 @@ module tb_tcms_drain;
     end
     if (!$value$plusargs("drain_limit=%d", drain_limit)) begin
       drain_limit = 0;
+    end
+    aw_waits_for_w = $test$plusargs("aw_waits_for_w");
+    if (aw_waits_for_w) begin
+      $display("Slave holds AWREADY until the burst's write data is offered");
     end
     $display("Drain test: %0d rows of %0d counters, %0d bank groups, %0d bursts of %0d beats",
              NumRows, RowCounters, BankGroups, TotalBursts, BurstBeats);
