@@ -487,7 +487,7 @@ Drain
 
 ``tcms_drain`` walks the image in address order, one beat per cycle while its four-entry write FIFO has room. A beat is four consecutive counters from the four banks of one bank group. The two beats of a bank group that share a pair word are served by one read. The earlier beat reads the word, its second half is held per group (``hold_q``) until the later beat, and two cycles after the read zero is written back to every half that was nonzero. A region that no commit touched is sent as zero beats without a read or a clear.
 
-Touched bits are kept per copy, per row and per burst region in ``tcms_bank_ctrl``. A commit sets the bit of each changed row's region in its own copy, and the drain clears the shadow copy's bit as it passes the region's last beat. At most ``DrainOutstanding`` bursts are outstanding, and a burst's data is sent only after its address handshake. The response channel is ready during the whole drain, and the drain ends with its last response.
+Touched bits are kept per copy, per row and per burst region in ``tcms_bank_ctrl``. A commit sets the bit of each changed row's region in its own copy, and the drain clears the shadow copy's bit as it passes the region's last beat. At most ``DrainOutstanding`` bursts are outstanding, and a burst's data is sent once its address is on offer, without waiting for the address handshake, because an AXI4 slave may wait for ``WVALID`` before it raises ``AWREADY``. The data of the burst on offer can therefore complete before its address is taken, and the next burst's data then waits for its own address. The response channel is ready during the whole drain, and the drain ends with its last response.
 
 Errors
 ------

@@ -164,3 +164,7 @@ The RTL of the intake, the epoch manager, the drain, the reporter, the registers
      - Minor
      - The epoch manager reports a swap in progress from the cycle in which the intake takes the marker.
      - ``top_review_status_marker`` and ``top_review_status_marker_small`` (``STATUS`` read back to back after ``CMD.SWAP`` from two offsets, one access phase in the marker cycle)
+   * - A memory slave that waits for ``WVALID`` before it raises ``AWREADY``, which AXI4 allows. The drain held its write data until the address handshake, so both sides waited and the drain, and every later swap, hung.
+     - Serious
+     - The drain sends a burst's data once its address is on offer. The data of that burst may complete ahead of its address, and the next burst's data waits for its own address.
+     - ``drain_large_aw_waits_for_w`` and ``drain_small_aw_waits_for_w`` (the drain unit testbench with a slave that takes an address only once its data is offered)

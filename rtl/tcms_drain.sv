@@ -74,6 +74,7 @@ module tcms_drain
   typedef logic [BurstIndexWidth-1:0] burst_index_t;
   typedef logic [BurstBits-1:0] beat_count_t;
   typedef logic [OutstandingWidth-1:0] outstanding_t;
+  typedef logic signed [OutstandingWidth:0] write_open_t;
   typedef logic [WriteFifoCountWidth-1:0] fifo_count_t;
   typedef logic [CountersPerBeat-1:0][1:0] half_mask_t;
   typedef counter_t [CountersPerBeat-1:0] beat_data_t;
@@ -156,7 +157,9 @@ module tcms_drain
   burst_count_t                    aw_count_d;
   outstanding_t                    outstanding_q;
   outstanding_t                    outstanding_d;
-  outstanding_t                    write_open_q;
+  write_open_t                     write_open_q;
+  write_open_t                     write_open_d;
+  logic                            write_allowed;
   logic                            aw_fire;
   logic                            w_fire;
   logic                            b_fire;
@@ -360,7 +363,11 @@ module tcms_drain
   assign b_last  = b_fire && (b_count_q == burst_count_t'(TotalBursts - 1));
   assign fifo_pop = {1'b0, w_fire};
 
-  // Count bursts from the address handshake to the response
+  // Count bursts from the address handshake to the response, and bursts whose address is taken
+  // but whose data is not complete. The count is -1 while the data of the burst on offer is
+  // complete ahead of its address.
+  assign write_open_d = write_open_q + write_open_t'(aw_fire)
+                      - write_open_t'(w_fire && m_axi_wlast_o);
   assign outstanding_d = outstanding_q + outstanding_t'(aw_fire) - outstanding_t'(b_fire);
   assign aw_count_d = aw_count_q + burst_count_t'(aw_fire);
 
@@ -377,8 +384,7 @@ module tcms_drain
       image_bad_q   <= 1'b0;
     end else begin
       outstanding_q <= outstanding_d;
-      write_open_q  <= write_open_q + outstanding_t'(aw_fire)
-                     - outstanding_t'(w_fire && m_axi_wlast_o);
+      write_open_q  <= write_open_d;
 
       // Capture the base at the start
       if (drain_start_i) begin
@@ -436,8 +442,10 @@ module tcms_drain
   assign m_axi_wstrb_o  = '1;
   assign m_axi_wlast_o  = fifo_head_valid[0] && fifo_head[0].last;
 
-  // Send a burst's data only after its address, so no slave has to buffer data ahead of it
-  assign m_axi_wvalid_o = fifo_head_valid[0] && (write_open_q != '0);
+  // Send a burst's data once its address is on offer. A slave may wait for WVALID before it
+  // raises AWREADY, so the data must not wait for the address handshake.
+  assign write_allowed  = !write_open_q[OutstandingWidth] && (write_open_q != '0 || awvalid_q);
+  assign m_axi_wvalid_o = fifo_head_valid[0] && write_allowed;
 
   // Response channel
   assign m_axi_bready_o = busy_q;
@@ -479,7 +487,9 @@ module tcms_drain
   `TCMS_ASSERT(AwAligned_A,
                m_axi_awvalid_o |-> (m_axi_awaddr_o & AxiAddrWidth'(BurstBytes - 1)) == '0)
   `TCMS_ASSERT(OutstandingBound_A, outstanding_q <= outstanding_t'(DrainOutstanding))
-  `TCMS_ASSERT(WriteOpenBound_A, write_open_q <= outstanding_q)
+  `TCMS_ASSERT(WriteOpenBound_A,
+               write_open_q <= write_open_t'(outstanding_q) && write_open_q >= -write_open_t'(1))
+  `TCMS_ASSERT(DataAheadOnOffer_A, write_open_q < write_open_t'(0) |-> m_axi_awvalid_o)
   `TCMS_ASSERT(AwCountBound_A, aw_count_q <= burst_count_t'(TotalBursts))
   `TCMS_ASSUME(ResponseExpected_M, m_axi_bvalid_i |-> outstanding_q != '0)
   `TCMS_ASSERT(StartWhenIdle_A, drain_start_i |-> !busy_q && !seq_active_q && outstanding_q == '0)
