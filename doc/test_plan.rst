@@ -237,7 +237,7 @@ The ``top_rep_*`` tests aim at rules of the interface specification that the tes
 Design review cases
 ===================
 
-The ``top_review_*`` tests reproduce the failing cases of the RTL review, listed in the design review under Review of the RTL. They add no cover points.
+The ``top_review_*`` tests and the drain tests below reproduce the failing cases of the RTL review, listed in the design review under Review of the RTL. They add no cover points.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +249,8 @@ The ``top_review_*`` tests reproduce the failing cases of the RTL review, listed
      - ``top_review_tick_reset``, ``top_review_tick_reset_small``
    * - ``STATUS`` read in the cycle a marker is taken, and in the cycles after it
      - ``top_review_status_marker``, ``top_review_status_marker_small``
+   * - A memory slave that raises ``AWREADY`` only once the burst's data is offered, in the drain unit testbench
+     - ``drain_large_aw_waits_for_w``, ``drain_small_aw_waits_for_w``
 
 Random stress
 =============
