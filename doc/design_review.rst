@@ -142,3 +142,29 @@ The clock gates and the new queue storage changed the architecture, so they were
      - ``make formal`` runs in ``make ci`` on the gated RTL. The rule is checked by reading only (every group was read in the review), and it is listed as a known issue.
      - ``make formal``
 
+
+Review of the RTL
+=================
+
+The RTL of the intake, the epoch manager, the drain, the reporter, the registers, the report FIFO and the top level, and every clock-gate instance, was reviewed in the same way by a reviewer who had no part in it. Each row gives a failing case of the RTL as it stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - ``epoch_tick_i`` is high through a reset, and the first transfer after it sets ``CTRL.TICK_EN``. The tick synchronizer left reset at 0, so the level looked like a rising edge, and a swap was held through the clear and ran after it.
+     - Minor
+     - The tick synchronizer and the edge flop leave reset at 1, so an edge is taken only once the tick has been seen low after reset.
+     - ``top_review_tick_reset`` and ``top_review_tick_reset_small`` (tick high through two resets, then a real edge, then an edge during the clear)
+   * - Software writes ``CMD.SWAP`` and reads ``STATUS`` at once. The read's access phase falls in the cycle the marker is taken, in which a swap is already in progress, but ``STATUS`` showed ``SWAP_BUSY`` 0 and ``IDLE`` 1, which also broke the rule that the block is idle for ``CMD.APPLY`` exactly when ``STATUS.IDLE`` is 1.
+     - Minor
+     - The epoch manager reports a swap in progress from the cycle in which the intake takes the marker.
+     - ``top_review_status_marker`` and ``top_review_status_marker_small`` (``STATUS`` read back to back after ``CMD.SWAP`` from two offsets, one access phase in the marker cycle)
+   * - A memory slave that waits for ``WVALID`` before it raises ``AWREADY``, which AXI4 allows. The drain held its write data until the address handshake, so both sides waited and the drain, and every later swap, hung.
+     - Serious
+     - The drain sends a burst's data once its address is on offer. The data of that burst may complete ahead of its address, and the next burst's data waits for its own address.
+     - ``drain_large_aw_waits_for_w`` and ``drain_small_aw_waits_for_w`` (the drain unit testbench with a slave that takes an address only once its data is offered)

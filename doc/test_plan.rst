@@ -298,6 +298,24 @@ The ``regs_*`` and ``epoch_*`` tests drive ``tcms_regs`` and ``tcms_epoch`` at t
    * - ``STATUS.SWAP_BUSY`` in the cycle in which the marker is taken
      - ``epoch_busy_marker``
 
+Design review cases
+===================
+
+The ``top_review_*`` tests and the drain tests below reproduce the failing cases of the RTL review, listed in the design review under Review of the RTL. They add no cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Feature or corner case
+     - Tests
+   * - ``epoch_tick_i`` high through a reset with ``CTRL.TICK_EN`` set in the first transfer after it, then a real edge, then an edge during the clear
+     - ``top_review_tick_reset``, ``top_review_tick_reset_small``
+   * - ``STATUS`` read in the cycle a marker is taken, and in the cycles after it
+     - ``top_review_status_marker``, ``top_review_status_marker_small``
+   * - A memory slave that raises ``AWREADY`` only once the burst's data is offered, in the drain unit testbench
+     - ``drain_large_aw_waits_for_w``, ``drain_small_aw_waits_for_w``
+
 Random stress
 =============
 

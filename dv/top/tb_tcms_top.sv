@@ -2872,6 +2872,7 @@ module tb_tcms_top;
   `include "tb_tcms_top_stress.svh"
   `include "tb_tcms_top_reports.svh"
   `include "tb_tcms_top_rules.svh"
+  `include "tb_tcms_top_review.svh"
 
   // ------------------------------------------------------------------
   // Test selection and end checks
@@ -3125,7 +3126,11 @@ module tb_tcms_top;
           "irq", "throughput_uniform", "throughput_zipf", "idle", "drain_cycles", "swap_stall",
           "random_mix", "stress"
         }) && test_name.substr(0, 5) != "rules_") begin
-      test_reports(test_name);
+      if (test_name.substr(0, 6) == "review_") begin
+        test_review(test_name);
+      end else begin
+        test_reports(test_name);
+      end
       test_end = 1'b1;
     end
   end
