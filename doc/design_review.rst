@@ -168,3 +168,25 @@ The RTL of the intake, the epoch manager, the drain, the reporter, the registers
      - Serious
      - The drain sends a burst's data once its address is on offer. The data of that burst may complete ahead of its address, and the next burst's data waits for its own address.
      - ``drain_large_aw_waits_for_w`` and ``drain_small_aw_waits_for_w`` (the drain unit testbench with a slave that takes an address only once its data is offered)
+
+Findings of the specification-based tests
+=========================================
+
+The block-level tests of the register, epoch and request-meeting rules and the unit tests of the registers and the epoch manager, written from the interface specification without the RTL, found these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Software writes ``CMD.SWAP`` during the memory clear after reset and sets ``CTRL.ENABLE`` while updates wait at the lanes. When the clear ended, the updates were accepted one cycle before the held swap's marker, so epoch 0 counted them.
+     - Minor
+     - A swap held over the clear requests its marker in the first cycle after the clear, and the intake takes it ahead of the waiting updates. The interface says so in its reset section.
+     - ``top_rules_held_in_clear_lanes`` and ``top_rules_held_in_clear_lanes_small``, and ``epoch_held``
+   * - ``STATUS.SWAP_BUSY`` at the epoch manager's port in the cycle the marker is taken (the same fault as the second row of the RTL review, found independently).
+     - Minor
+     - As in the RTL review.
+     - ``epoch_busy_marker`` and every ``epoch_*`` run, which check the marker cycle
