@@ -52,6 +52,9 @@ module tcms_axi_mem_bfm #(
   int unsigned             w_stall_percent = 0;
   int unsigned             b_stall_percent = 0;
   bit                      slverr_burst             [longint unsigned];
+  logic            [  1:0] error_burst              [longint unsigned];
+  bit                      aw_wait_each = 1'b0;
+  bit                      w_wait_each = 1'b0;
   bit                      held_response_valid = 1'b0;
   longint unsigned         held_response;
   longint unsigned         held_response_until;
@@ -65,6 +68,9 @@ module tcms_axi_mem_bfm #(
   longint unsigned         w_beats = 0;
   longint unsigned         b_count = 0;
   longint unsigned         b_errors = 0;
+  longint unsigned         aw_since_reset = 0;
+  longint unsigned         w_since_reset = 0;
+  int unsigned             outstanding_peak = 0;
   int unsigned             outstanding = 0;
   int unsigned             errors = 0;
   burst_t                  address_queue            [$];
@@ -105,6 +111,21 @@ module tcms_axi_mem_bfm #(
 
   function automatic void inject_slverr(longint unsigned burst_number);
     slverr_burst[burst_number] = 1'b1;
+  endfunction
+
+  // Answer one burst with any response code
+  function automatic void inject_response(longint unsigned burst_number, logic [1:0] resp);
+    error_burst[burst_number] = resp;
+  endfunction
+
+  function automatic logic [1:0] response_of(longint unsigned burst_number);
+    if (error_burst.exists(burst_number)) return error_burst[burst_number];
+    return slverr_burst.exists(burst_number) ? RespSlvErr : RespOkay;
+  endfunction
+
+  // Every burst whose address came since reset has all its data and no more
+  function automatic bit data_matches_addresses();
+    return w_since_reset == BurstBeatCount * aw_since_reset;
   endfunction
 
   function automatic logic [31:0] read_word(logic [63:0] addr);
@@ -161,6 +182,8 @@ module tcms_axi_mem_bfm #(
       beats_in_burst = 0;
       complete_data_bursts = 0;
       outstanding = 0;
+      aw_since_reset = 0;
+      w_since_reset = 0;
     end else begin
       cycle++;
 
@@ -169,7 +192,9 @@ module tcms_axi_mem_bfm #(
         check_address();
         address_queue.push_back('{addr: awaddr_i, number: aw_count});
         aw_count++;
+        aw_since_reset++;
         outstanding++;
+        if (outstanding > outstanding_peak) outstanding_peak = outstanding;
         if (outstanding > MaxOutstanding) begin
           fail($sformatf("%0d bursts outstanding", outstanding));
         end
@@ -180,6 +205,7 @@ module tcms_axi_mem_bfm #(
         if (wstrb_i != '1) fail($sformatf("wstrb 0x%h", wstrb_i));
         beat_queue.push_back(wdata_i);
         w_beats++;
+        w_since_reset++;
         beats_in_burst++;
         if (wlast_i != (beats_in_burst == BurstBeatCount)) begin
           fail($sformatf("wlast %0d on beat %0d", wlast_i, beats_in_burst));
@@ -198,7 +224,7 @@ module tcms_axi_mem_bfm #(
         end
         complete_data_bursts--;
         response_queue.push_back('{due: cycle + draw_latency(),
-                                 resp: slverr_burst.exists(burst.number) ? RespSlvErr : RespOkay,
+                                 resp: response_of(burst.number),
                                  number: burst.number});
       end
 
@@ -223,8 +249,17 @@ module tcms_axi_mem_bfm #(
         end
       end
 
-      awready_o <= !rng.chance(aw_stall_percent);
-      wready_o  <= !rng.chance(w_stall_percent);
+      // In the wait-each modes every transfer waits one cycle with valid high
+      if (aw_wait_each) begin
+        awready_o <= awvalid_i && !awready_o;
+      end else begin
+        awready_o <= !rng.chance(aw_stall_percent);
+      end
+      if (w_wait_each) begin
+        wready_o <= wvalid_i && !wready_o;
+      end else begin
+        wready_o <= !rng.chance(w_stall_percent);
+      end
     end
   end
 
@@ -236,10 +271,50 @@ module tcms_axi_mem_bfm #(
   endproperty
 
   AwStable :
-  assert property (p_stable_until_ready(awvalid_i, awready_o, awaddr_i))
+  assert property (p_stable_until_ready(
+      awvalid_i, awready_o, {awid_i, awaddr_i, awlen_i, awsize_i, awburst_i, awcache_i, awprot_i}
+  ))
   else $error("axi memory: AW changed before its handshake");
   WStable :
-  assert property (p_stable_until_ready(wvalid_i, wready_o, {wdata_i, wlast_i}))
+  assert property (p_stable_until_ready(wvalid_i, wready_o, {wdata_i, wstrb_i, wlast_i}))
   else $error("axi memory: W changed before its handshake");
+
+  // Fixed burst fields; bursts of 256 bytes from a 4 KiB-aligned base
+  AwFields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      awvalid_i |-> awlen_i == 8'(BurstBeatCount - 1) && awsize_i == 3'd4 && awburst_i == 2'b01 &&
+      awid_i == '0 && awcache_i == 4'd2 && awprot_i == '0 && awaddr_i[7:0] == '0)
+  else $error("axi memory: burst fields 0x%h len %0d size %0d burst %0d", awaddr_i, awlen_i,
+              awsize_i, awburst_i);
+
+  WStrobes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid_i |-> wstrb_i == '1)
+  else $error("axi memory: wstrb 0x%h", wstrb_i);
+
+  HandshakesKnown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown({awvalid_i, wvalid_i, bready_i}) &&
+      (!awvalid_i || !$isunknown(awaddr_i)) && (!wvalid_i || !$isunknown({wdata_i, wlast_i})))
+  else $error("axi memory: unknown valid, ready or payload");
+
+  // Count beats apart from the model so that WLAST is checked on every valid beat
+  logic [4:0] beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (wvalid_i && wready_o) begin
+      beat_q <= wlast_i ? '0 : beat_q + 5'd1;
+    end
+  end
+
+  WLastOnLastBeat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wvalid_i |-> wlast_i == (beat_q == 5'(BurstBeatCount - 1)))
+  else $error("axi memory: wlast %0d on beat %0d", wlast_i, beat_q + 1);
+
+  NoBeatBeyondLast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_q < 5'(BurstBeatCount))
+  else $error("axi memory: write data beyond WLAST");
 
 endmodule

@@ -21,6 +21,7 @@ module tcms_axis_lane_bfm #(
   item_t           items                 [$];
   int unsigned     gap_percent = 0;
   bit              offer_in_reset = 1'b0;
+  bit              scramble_idle = 1'b0;
   longint unsigned sent = 0;
   tb_random        rng = new(Seed);
   bit              taken;
@@ -56,6 +57,7 @@ module tcms_axis_lane_bfm #(
     end
     if (!rst_ni && !offer_in_reset) begin
       tvalid_o <= 1'b0;
+      scramble();
     end else if (!tvalid_o || taken) begin
       if (items.size() != 0 && !rng.chance(gap_percent)) begin
         item = items.pop_front();
@@ -64,9 +66,18 @@ module tcms_axis_lane_bfm #(
         tuser_o  <= item.weight;
       end else begin
         tvalid_o <= 1'b0;
+        scramble();
       end
     end
   end
+
+  // Drive random data while not valid, which the block must ignore
+  function automatic void scramble();
+    if (scramble_idle) begin
+      tdata_o <= rng.key();
+      tuser_o <= 16'(rng.next());
+    end
+  endfunction
 
   // Keep an offered update stable until it is taken
   logic         offered_q = 1'b0;

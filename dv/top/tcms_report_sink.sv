@@ -14,6 +14,7 @@ module tcms_report_sink #(
 
   int unsigned     stall_percent = 0;
   bit              hold = 1'b0;
+  bit              wait_each = 1'b0;
   longint unsigned received = 0;
   tb_random        rng = new(Seed);
 
@@ -23,7 +24,12 @@ module tcms_report_sink #(
     if (tvalid_i && tready_o && rst_ni) begin
       received++;
     end
-    tready_o <= !hold && !rng.chance(stall_percent);
+    // In the wait-each mode every report waits one cycle with valid high
+    if (wait_each) begin
+      tready_o <= !hold && tvalid_i && !tready_o;
+    end else begin
+      tready_o <= !hold && !rng.chance(stall_percent);
+    end
   end
 
   ReportStable :
@@ -33,5 +39,10 @@ module tcms_report_sink #(
       tdata_i
   ))
   else $error("report sink: report changed before its handshake");
+
+  ReportKnown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown(tvalid_i) && (!tvalid_i || !$isunknown(tdata_i)))
+  else $error("report sink: unknown valid or data");
 
 endmodule
