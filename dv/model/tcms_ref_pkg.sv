@@ -166,6 +166,11 @@ package tcms_ref_pkg;
       return nonzero[!active] == 0;
     endfunction
 
+    // Nonzero counters of the shadow copy, the most words a drain may clear
+    function int unsigned shadow_nonzero();
+      return nonzero[!active];
+    endfunction
+
     // Drain write of zero to one shadow counter
     function void drain_clear(int unsigned row, index_t index);
       write(!active, row, index, '0);
