@@ -55,6 +55,7 @@ module tcms_axi_mem_bfm #(
   logic            [  1:0] error_burst              [longint unsigned];
   bit                      aw_wait_each = 1'b0;
   bit                      w_wait_each = 1'b0;
+  bit                      aw_waits_for_w = 1'b0;
   bit                      held_response_valid = 1'b0;
   longint unsigned         held_response;
   longint unsigned         held_response_until;
@@ -70,6 +71,7 @@ module tcms_axi_mem_bfm #(
   longint unsigned         b_errors = 0;
   longint unsigned         aw_since_reset = 0;
   longint unsigned         w_since_reset = 0;
+  longint unsigned         w_bursts_started = 0;
   int unsigned             outstanding_peak = 0;
   int unsigned             outstanding = 0;
   int unsigned             errors = 0;
@@ -184,6 +186,7 @@ module tcms_axi_mem_bfm #(
       outstanding = 0;
       aw_since_reset = 0;
       w_since_reset = 0;
+      w_bursts_started = 0;
     end else begin
       cycle++;
 
@@ -206,6 +209,7 @@ module tcms_axi_mem_bfm #(
         beat_queue.push_back(wdata_i);
         w_beats++;
         w_since_reset++;
+        if (beats_in_burst == 0) w_bursts_started++;
         beats_in_burst++;
         if (wlast_i != (beats_in_burst == BurstBeatCount)) begin
           fail($sformatf("wlast %0d on beat %0d", wlast_i, beats_in_burst));
@@ -249,8 +253,12 @@ module tcms_axi_mem_bfm #(
         end
       end
 
-      // In the wait-each modes every transfer waits one cycle with valid high
-      if (aw_wait_each) begin
+      // In the wait-each modes every transfer waits one cycle with valid high.
+      // AXI4 lets a slave wait for WVALID before it raises AWREADY, and the
+      // wait-for-data mode does so for every burst.
+      if (aw_waits_for_w) begin
+        awready_o <= wvalid_i || w_bursts_started > aw_since_reset;
+      end else if (aw_wait_each) begin
         awready_o <= awvalid_i && !awready_o;
       end else begin
         awready_o <= !rng.chance(aw_stall_percent);
