@@ -2911,6 +2911,7 @@ module tb_tcms_top;
 
   `include "tb_tcms_top_stress.svh"
   `include "tb_tcms_top_reports.svh"
+  `include "tb_tcms_top_resets.svh"
 
   // ------------------------------------------------------------------
   // Test selection and end checks
@@ -3157,7 +3158,15 @@ module tb_tcms_top;
 
   initial begin
     wait (test_go);
-    if (!(test_name inside {
+    if (resets_test(test_name)) begin
+      test_resets(test_name);
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (!resets_test(test_name) && !(test_name inside {
           "hash", "smoke", "same_keys", "gaps_backpressure", "partial_collision", "swap_in_flight",
           "saturation", "slverr_reset", "reset_traffic", "cfg_marker", "swap_sources", "filter_full",
           "weight_zero", "cfg_split_apply", "timer_period", "swap_held", "irq_rules", "apb_regs",
