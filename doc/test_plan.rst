@@ -212,21 +212,23 @@ The ``top_rst_*``, ``top_axi_*``, ``top_upd_*`` and ``top_axis_*`` tests aim at 
    * - Reset in a drain with the address stalled, with the data stalled in mid-burst, with eight bursts waiting for responses, with a held swap after an error response, and in the cycle after the last response while a held swap is due. No address or data follows the reset, and the next drain is whole.
      - ``top_rst_drain_points``, ``top_rst_drain_points_small``
    * - Resets early, in the middle and near the end of the memory clear, with ``CTRL.ENABLE`` written in the first cycle after reset. ``s_axis_tready_o`` stays low while ``STATUS.CLEARING`` reads 1, and a swap held in the clear is dropped by the reset.
-     - ``top_rst_clear_restart``
-   * - Every address and every data beat held one cycle, one-cycle and 3,000-cycle responses, the first response held 20,000 cycles, an image across a 4 GiB line and one that ends at the top of the address space, ``DRAIN_BASE`` written in mid-drain
+     - ``top_rst_clear_restart``, ``top_rst_clear_restart_small``
+   * - A tick that is already high when ``CTRL.TICK_EN`` is set, that is high across a reset or that rises during a reset makes no swap, with ``CTRL.TICK_EN`` set in the first cycle after the reset, and the next rising edge makes exactly one (listed as a known issue)
+     - ``top_rst_tick_levels``
+   * - Every address and every data beat held one cycle, responses in the cycle after the last beat and after 3,000 cycles, the first response held 20,000 cycles, an image across a 4 GiB line and one that ends at the top of the address space, ``DRAIN_BASE`` written in mid-drain
      - ``top_axi_backpressure``
    * - A slave that raises ``AWREADY`` only once the burst's ``WVALID`` is high, which AXI4 allows, then a reset to recover if the drain stalls (listed as a known issue)
      - ``top_axi_aw_waits_for_w``
    * - SLVERR on the last burst answered late, DECERR on the first and EXOKAY in mid-drain, every burst failing, ``STATUS.IMAGE_BAD`` read in mid-drain, then reset under traffic
-     - ``top_axi_responses``
+     - ``top_axi_responses``, ``top_axi_responses_small``
    * - Drains of empty and sparse epochs: every burst is written, and the RAM writes of zero during the drain are no more than the nonzero counters of the drained copy
      - ``top_axi_zero_regions``, ``top_axi_zero_regions_small``
    * - Weights of 65,535 folded on one key up to just below 2^32-1, through it with a marker in the stream, and exactly onto it (65,537 x 65,535), with partial collisions
      - ``top_upd_fold_saturation``, ``top_upd_fold_saturation_small``
    * - Both lanes carry one key, and lane 1 a key that shares one row, at full rate in byte mode while markers are taken
-     - ``top_upd_marker_fold``
+     - ``top_upd_marker_fold``, ``top_upd_marker_fold_small``
    * - Random lane data while ``TVALID`` is low, valid held 2,000 cycles without ready, each lane alone, every report held one cycle by the sink, and a reset in that traffic
-     - ``top_axis_rules``
+     - ``top_axis_rules``, ``top_axis_rules_small``
 
 The AXI4 memory model asserts that the address and data of a burst stay stable until their handshakes, that every burst has the fixed fields and a 256-byte aligned address, that ``WLAST`` marks exactly the 16th beat, that no beat follows it, and that all strobes are set. The report sink asserts that a report stays valid and stable until its transfer and is never unknown.
 

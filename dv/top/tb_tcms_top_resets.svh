@@ -16,7 +16,7 @@
     return name inside {
         "rst_traffic_pulses", "rst_drain_points", "rst_clear_restart", "axi_backpressure",
         "axi_responses", "axi_zero_regions", "upd_fold_saturation", "upd_marker_fold",
-        "axis_rules", "axi_aw_waits_for_w"
+        "axis_rules", "axi_aw_waits_for_w", "rst_tick_levels"
     };
   endfunction
 
@@ -430,6 +430,97 @@
     settle();
   endtask
 
+  // No swap may follow from a tick that is already high when CTRL.TICK_EN is
+  // set or when reset ends; the next rising edge makes exactly one swap
+  task automatic rs_expect_no_swap(string label, int unsigned epoch, int unsigned markers_before);
+    cycles(300);
+    expect_reg(RegEpoch, epoch, {"EPOCH ", label});
+    expect_reg(RegHeldSwaps, model.reg_held_swaps, {"HELD_SWAPS ", label});
+    expect_reg(RegStatus, 32'h0, {"STATUS.SWAP_BUSY and HELD ", label}, 32'h0A);
+    if (markers_seen != markers_before) fail({"marker seen ", label});
+  endtask
+
+  task automatic rs_tick_edge_swap(string label);
+    int unsigned markers_before;
+    markers_before = markers_seen;
+    #(TickSkew);
+    epoch_tick = 1'b0;
+    cycles(4);
+    tick_pulse();
+    wait_marker();
+    wait_drain();
+    if (markers_seen != markers_before + 1) fail({"no single swap from a rising tick ", label});
+  endtask
+
+  // Reset with the tick high across it or rising in it, CTRL.TICK_EN set in the
+  // first cycle after it and the block disabled, so that a swap it should not
+  // make only drains an empty copy. A second reset with the tick low then
+  // brings the block back in step with the model.
+  task automatic rs_tick_reset(bit rise_in_reset, top_cfg_t cfg);
+    longint unsigned clear_cycles;
+    string label;
+    label = rise_in_reset ? "with the tick risen in reset" : "with the tick high across reset";
+    note({"reset ", label, ", CTRL.TICK_EN set in the first cycle after it"});
+    #(TickSkew);
+    epoch_tick = !rise_in_reset;
+    cycles(10);
+    after_monitor();
+    fork
+      rs_reset_pulse(4);
+      begin
+        cycles(2);
+        #(TickSkew);
+        epoch_tick = 1'b1;
+      end
+    join
+    set_ctrl(1'b0, 1'b0, 1'b1);
+    rs_wait_clear(clear_cycles);
+    rs_expect_no_swap(label, 0, markers_seen);
+    if (u_mem.aw_since_reset != 0) fail({"drain after reset ", label});
+
+    // Let a drain that should not run end, then reset with the tick low
+    cycles(2 * DrainCycleLimit);
+    #(TickSkew);
+    epoch_tick = 1'b0;
+    cycles(4);
+    after_monitor();
+    rs_reset_pulse(1);
+    rs_wait_clear(clear_cycles);
+    write_cfg(cfg);
+    set_ctrl(1'b1, 1'b0, 1'b1);
+    rs_traffic(1000, 300, 4, 1'b0);
+    rs_tick_edge_swap({"after a reset ", label});
+  endtask
+
+  task automatic test_rst_tick_levels();
+    top_cfg_t cfg;
+    rs_async_check = 1'b1;
+    check_first_cycle = 1'b1;
+    cfg = random_cfg(5, 1'b0);
+    start(cfg);
+    set_ctrl(1'b1, 1'b0, 1'b1);
+    calibrate_tick_delay();
+    set_ctrl(1'b1);
+    set_gaps(30, 30);
+    rs_traffic(2000, 300, 1, 1'b0);
+
+    note("tick rises while CTRL.TICK_EN is 0, which is then set");
+    #(TickSkew);
+    epoch_tick = 1'b1;
+    cycles(10);
+    set_ctrl(1'b1, 1'b0, 1'b1);
+    rs_expect_no_swap("after CTRL.TICK_EN was set with the tick high", model.epoch, markers_seen);
+    rs_tick_edge_swap("after CTRL.TICK_EN was set");
+    settle();
+
+    rs_tick_reset(1'b0, cfg);
+    settle();
+    rs_tick_reset(1'b1, cfg);
+    #(TickSkew);
+    epoch_tick = 1'b0;
+    settle();
+  endtask
+
   // ------------------------------------------------------------------
   // Drain over AXI4
   // ------------------------------------------------------------------
@@ -464,8 +555,9 @@
     u_mem.aw_wait_each = 1'b0;
     u_mem.w_wait_each = 1'b0;
 
-    // No backpressure and the shortest response latency
-    rs_drain_round("no backpressure, one-cycle responses", 3000);
+    // No backpressure, each response in the cycle after its last beat
+    u_mem.set_latency(0, 0);
+    rs_drain_round("no backpressure, responses right after the last beat", 3000);
 
     // Long responses: the drain must stop at eight bursts outstanding
     u_mem.set_latency(3000, 3500);
@@ -826,6 +918,7 @@
       "upd_marker_fold": test_upd_marker_fold();
       "axis_rules": test_axis_rules();
       "axi_aw_waits_for_w": test_axi_aw_waits_for_w();
+      "rst_tick_levels": test_rst_tick_levels();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
