@@ -225,7 +225,7 @@ The ``top_rst_*``, ``top_axi_*``, ``top_upd_*`` and ``top_axis_*`` tests aim at 
      - ``top_axi_zero_regions``, ``top_axi_zero_regions_small``
    * - Weights of 65,535 folded on one key up to just below 2^32-1, through it with a marker in the stream, and exactly onto it (65,537 x 65,535), with partial collisions
      - ``top_upd_fold_saturation``, ``top_upd_fold_saturation_small``
-   * - Both lanes carry one key, and lane 1 a key that shares one row, at full rate in byte mode while markers are taken
+   * - Both lanes carry one key, and lane 1 a key that shares one row, at full rate in byte mode while markers are taken, then a reset shorter than a cycle while they stream
      - ``top_upd_marker_fold``, ``top_upd_marker_fold_small``
    * - Random lane data while ``TVALID`` is low, valid held 2,000 cycles without ready, each lane alone, every report held one cycle by the sink, and a reset in that traffic
      - ``top_axis_rules``, ``top_axis_rules_small``

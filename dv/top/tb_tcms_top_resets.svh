@@ -20,12 +20,16 @@
     };
   endfunction
 
+  // Read data is 0 outside the access phase of a read, in reset too
   function automatic void rs_outputs_low(string where);
     if (s_tready !== '0 || m_tvalid !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0 ||
         bready !== 1'b0 || pready !== 1'b0 || pslverr !== 1'b0 || irq !== 1'b0) begin
       fail($sformatf(
            "%s: tready %b m_tvalid %b awvalid %b wvalid %b bready %b pready %b pslverr %b irq %b",
            where, s_tready, m_tvalid, awvalid, wvalid, bready, pready, pslverr, irq));
+    end
+    if (!(psel && penable && !pwrite) && prdata !== '0) begin
+      fail($sformatf("%s: prdata_o 0x%h outside a read", where, prdata));
     end
   endfunction
 
@@ -851,6 +855,21 @@
       wait_drain();
     end
     settle();
+
+    // Reset while folded updates of the key are in flight
+    note("reset under full-rate traffic on one key");
+    rs_async_check = 1'b1;
+    check_first_cycle = 1'b1;
+    for (int unsigned n = 0; n < 8000; n++) begin
+      for (int unsigned l = 0; l < Lanes; l++) push(l, hot, 16'(rng.next()));
+    end
+    wait_accepted(accepted_total + 3000 + rng.below(3000));
+    after_monitor();
+    rs_reset_restart(0, cfg);
+    settle();
+    check_counters();
+    swap_and_drain();
+    rs_check_beats("drain after a reset among folded updates");
   endtask
 
   // ------------------------------------------------------------------
