@@ -199,7 +199,7 @@ Reset
 Resets, drain handshakes and stream rules
 =========================================
 
-The ``top_rst_*``, ``top_axi_*``, ``top_upd_*`` and ``top_axis_*`` tests aim at the reset rules, the drain master's port rules and the update corners that the tests above reach only in passing. They add no cover points, so the table names tests only. In every reset of these tests the outputs that must be low in reset are checked 50 ps after ``rst_ni`` falls, before any clock edge, and at every falling clock edge while it stays low.
+The ``top_rst_*``, ``top_axi_*``, ``top_upd_*`` and ``top_axis_*`` tests aim at the reset rules, the drain master's port rules and the update corners that the tests above reach only in passing. They add no cover points, so the table names tests only. In every reset of these tests the outputs that must be low in reset, and ``prdata_o``, are checked 50 ps after ``rst_ni`` falls, before any clock edge, and at every falling clock edge while it stays low.
 
 .. list-table::
    :header-rows: 1
