@@ -2873,6 +2873,7 @@ module tb_tcms_top;
   `include "tb_tcms_top_reports.svh"
   `include "tb_tcms_top_rules.svh"
   `include "tb_tcms_top_review.svh"
+  `include "tb_tcms_top_resets.svh"
 
   // ------------------------------------------------------------------
   // Test selection and end checks
@@ -3119,7 +3120,15 @@ module tb_tcms_top;
 
   initial begin
     wait (test_go);
-    if (!(test_name inside {
+    if (resets_test(test_name)) begin
+      test_resets(test_name);
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (!resets_test(test_name) && !(test_name inside {
           "hash", "smoke", "same_keys", "gaps_backpressure", "partial_collision", "swap_in_flight",
           "saturation", "slverr_reset", "reset_traffic", "cfg_marker", "swap_sources", "filter_full",
           "weight_zero", "cfg_split_apply", "timer_period", "swap_held", "irq_rules", "apb_regs",
