@@ -126,6 +126,9 @@ Drain
    * - An address accepted while the data of an earlier burst is still open
      - ``top_smoke`` and most block-level tests
      - ``AddressAheadOfData_C``
+   * - Write data of a burst accepted before its address, from a slave that raises ``AWREADY`` only once the data is offered
+     - ``top_axi_aw_waits_for_w``
+     - ``DataAheadOfAddress_C``
    * - Eight bursts outstanding
      - ``top_drain_cycles``, ``top_swap_sources``
      - ``BurstsOutstandingMax_C``
@@ -135,8 +138,6 @@ Drain
    * - SLVERR mid-drain, ``STATUS.IMAGE_BAD`` and ``DRAIN_ERRORS``
      - ``top_slverr_reset``, ``top_irq``
      - ``SlaveError_C``, ``StatusImageBad_C``, ``DrainErrorsCounted_C``
-
-The drain sends the address of every burst before its data. The Titania-CMS interface, section "Drain", allows that order as well as the reverse, and a slave cannot make the master send its data first, so write data ahead of its address is never seen at the ports. The plan therefore has no row or cover point for it. The memory model still accepts both orders.
 
 Registers and interrupt
 =======================

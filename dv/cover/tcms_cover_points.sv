@@ -335,6 +335,9 @@ module tcms_cover_points
   cover property (@(posedge clk_i) disable iff (!rst_ni) m_axi_wvalid_o && !m_axi_wready_i);
   AddressAheadOfData_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) aw_done && aw_total_q != w_total_q);
+  DataAheadOfAddress_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_wvalid_o && m_axi_wready_i && !aw_done && w_total_q == aw_total_q);
   BurstsOutstandingMax_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       outstanding_q == tally_t'(DrainOutstanding));
