@@ -1,2 +1,3 @@
 // FIFO testbench
++incdir+dv/common
 dv/common/tb_tcms_fifo.sv

@@ -6,12 +6,11 @@ module tb_tcms_fifo #(
 
   localparam int unsigned DataWidth = 24;
   localparam int unsigned CountWidth = $clog2(Depth) + 1;
-  localparam int unsigned ProgressCycles = 50000;
 
   typedef logic [DataWidth-1:0] data_t;
 
-  logic                   clk;
-  logic                   rst_n;
+  `include "tb_tcms_common.svh"
+
   logic  [           1:0] push;
   data_t                  push_data  [2];
   logic  [           1:0] pop;
@@ -35,37 +34,22 @@ module tb_tcms_fifo #(
       .free_o      (free)
   );
 
-  // Reference queue
-  data_t       model_q     [$];
-  data_t       next_data;
-  int unsigned cycles;
-  int unsigned pushed;
-  int unsigned popped;
-  int unsigned full_cycles;
-  int unsigned errors;
-  int unsigned num_cycles;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  `include "tb_tcms_fifo_common.svh"
 
   // Compare every output with the reference
   task automatic check_outputs();
-    int unsigned expect_count;
-    expect_count = model_q.size();
-    if (count !== CountWidth'(expect_count) || free !== CountWidth'(Depth - expect_count)) begin
-      $error("cycle %0d: count %0d free %0d, expected %0d and %0d", cycles, count, free,
-             expect_count, Depth - expect_count);
-      errors++;
-    end
+    check_occupancy();
     for (int i = 0; i < 2; i++) begin
-      if (head_valid[i] !== (expect_count > i)) begin
-        $error("cycle %0d: head_valid[%0d] is %b with %0d entries", cycles, i, head_valid[i],
-               expect_count);
-        errors++;
-      end else if (expect_count > i && head_data[i] !== model_q[i]) begin
+      if (model_q.size() > i && head_valid[i] === 1'b1 && head_data[i] !== model_q[i]) begin
         $error("cycle %0d: head_data[%0d] is %h, expected %h", cycles, i, head_data[i], model_q[i]);
         errors++;
       end
+    end
+  endtask
+
+  task automatic count_cycle();
+    if (model_q.size() == Depth) begin
+      full_cycles++;
     end
   endtask
 
@@ -104,77 +88,27 @@ module tb_tcms_fifo #(
     popped += pops;
   endtask
 
-  task automatic phase(string name, int unsigned length, int unsigned push_pct,
-                       int unsigned pop_pct);
-    $display("[%0t] phase %s: %0d cycles", $time, name, length);
-    for (int unsigned i = 0; i < length; i++) begin
-      @(negedge clk);
-      check_outputs();
-      if (model_q.size() == Depth) begin
-        full_cycles++;
-      end
-      drive(push_pct, pop_pct);
-      cycles++;
-      if (cycles % ProgressCycles == 0) begin
-        $display("[%0t] %0d cycles, %0d pushed, %0d popped, %0d errors", $time, cycles, pushed,
-                 popped, errors);
-      end
-    end
-  endtask
-
   initial begin
-    if (!$value$plusargs("cycles=%d", num_cycles)) begin
-      num_cycles = 100000;
-    end
+    string failure;
+    num_cycles = cycles_per_mix(100000);
     $display("FIFO test: Depth %0d, %0d cycles per mix", Depth, num_cycles);
-    cycles      = 0;
-    pushed      = 0;
-    popped      = 0;
-    full_cycles = 0;
-    errors      = 0;
-    next_data   = data_t'($urandom);
-    push        = '0;
-    pop         = '0;
-    push_data   = '{default: '0};
-    rst_n       = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    start_test();
 
     phase("balanced", num_cycles, 70, 70);
     phase("filling", num_cycles / 4, 90, 40);
     phase("draining", num_cycles / 4, 40, 90);
     phase("full rate", num_cycles, 100, 100);
     phase("bursts", num_cycles / 2, 50, 50);
-
-    // Reset with entries inside, then run again from empty
-    $display("[%0t] reset", $time);
-    @(negedge clk);
-    push  = '0;
-    pop   = '0;
-    rst_n = 1'b0;
-    model_q.delete();
-    repeat (2) @(negedge clk);
-    rst_n = 1'b1;
-    phase("after reset", num_cycles / 4, 80, 60);
+    reset_with_entries(80, 60);
 
     @(negedge clk);
     check_outputs();
     $display("%0d cycles, %0d pushed, %0d popped, %0d cycles full", cycles, pushed, popped,
              full_cycles);
-    if (errors == 0 && popped > 0 && full_cycles > 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors, %0d cycles full", errors, full_cycles);
-    end
-    $finish;
+    failure = $sformatf("%0d errors, %0d cycles full", errors, full_cycles);
+    finish_test(errors == 0 && popped > 0 && full_cycles > 0, failure);
   end
 
-  // Stop a hung run
-  initial begin
-    #(64'd100 * 64'd1000000);
-    $error("watchdog: simulation did not finish");
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
+  `include "tb_tcms_watchdog.svh"
 
 endmodule

@@ -1,2 +1,3 @@
 // RAM FIFO testbench
++incdir+dv/common
 dv/common/tb_tcms_fifo_ram.sv

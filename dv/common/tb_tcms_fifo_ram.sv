@@ -7,12 +7,11 @@ module tb_tcms_fifo_ram #(
 
   localparam int unsigned DataWidth = 192;
   localparam int unsigned CountWidth = $clog2(Depth) + 1;
-  localparam int unsigned ProgressCycles = 50000;
 
   typedef logic [DataWidth-1:0] data_t;
 
-  logic                   clk;
-  logic                   rst_n;
+  `include "tb_tcms_common.svh"
+
   logic  [           1:0] push;
   data_t                  push_data  [2];
   logic                   pop;
@@ -37,19 +36,9 @@ module tb_tcms_fifo_ram #(
       .free_o      (free)
   );
 
-  // Reference queue
-  data_t       model_q     [$];
-  data_t       next_data;
-  int unsigned cycles;
-  int unsigned pushed;
-  int unsigned popped;
-  int unsigned full_cycles;
-  int unsigned ram_cycles;
-  int unsigned errors;
-  int unsigned num_cycles;
+  `include "tb_tcms_fifo_common.svh"
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  int unsigned ram_cycles;
 
   // Make each entry distinct in every 64-bit tile column
   function automatic data_t make_data(data_t seq);
@@ -62,23 +51,19 @@ module tb_tcms_fifo_ram #(
 
   // Compare every output with the reference
   task automatic check_outputs();
-    int unsigned expect_count;
-    expect_count = model_q.size();
-    if (count !== CountWidth'(expect_count) || free !== CountWidth'(Depth - expect_count)) begin
-      $error("cycle %0d: count %0d free %0d, expected %0d and %0d", cycles, count, free,
-             expect_count, Depth - expect_count);
-      errors++;
-    end
-    for (int i = 0; i < 2; i++) begin
-      if (head_valid[i] !== (expect_count > i)) begin
-        $error("cycle %0d: head_valid[%0d] is %b with %0d entries", cycles, i, head_valid[i],
-               expect_count);
-        errors++;
-      end
-    end
-    if (expect_count > 0 && head_data !== model_q[0]) begin
+    check_occupancy();
+    if (model_q.size() > 0 && head_data !== model_q[0]) begin
       $error("cycle %0d: head_data is %h, expected %h", cycles, head_data, model_q[0]);
       errors++;
+    end
+  endtask
+
+  task automatic count_cycle();
+    if (model_q.size() == Depth) begin
+      full_cycles++;
+    end
+    if (u_dut.ram_count_q != '0) begin
+      ram_cycles++;
     end
   endtask
 
@@ -112,46 +97,13 @@ module tb_tcms_fifo_ram #(
     popped += int'(pop_now);
   endtask
 
-  task automatic phase(string name, int unsigned length, int unsigned push_pct,
-                       int unsigned pop_pct);
-    $display("[%0t] phase %s: %0d cycles", $time, name, length);
-    for (int unsigned i = 0; i < length; i++) begin
-      @(negedge clk);
-      check_outputs();
-      if (model_q.size() == Depth) begin
-        full_cycles++;
-      end
-      if (u_dut.ram_count_q != '0) begin
-        ram_cycles++;
-      end
-      drive(push_pct, pop_pct);
-      cycles++;
-      if (cycles % ProgressCycles == 0) begin
-        $display("[%0t] %0d cycles, %0d pushed, %0d popped, %0d errors", $time, cycles, pushed,
-                 popped, errors);
-      end
-    end
-  endtask
-
   initial begin
-    if (!$value$plusargs("cycles=%d", num_cycles)) begin
-      num_cycles = 100000;
-    end
+    string failure;
+    num_cycles = cycles_per_mix(100000);
     $display("RAM FIFO test: Depth %0d, tiles %0d, %0d cycles per mix", Depth, UseTiles,
              num_cycles);
-    cycles      = 0;
-    pushed      = 0;
-    popped      = 0;
-    full_cycles = 0;
-    ram_cycles  = 0;
-    errors      = 0;
-    next_data   = data_t'($urandom);
-    push        = '0;
-    pop         = 1'b0;
-    push_data   = '{default: '0};
-    rst_n       = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    ram_cycles = 0;
+    start_test();
 
     phase("balanced", num_cycles, 35, 70);
     phase("filling", num_cycles / 4, 90, 40);
@@ -159,37 +111,17 @@ module tb_tcms_fifo_ram #(
     phase("full rate", num_cycles, 100, 100);
     phase("one push per pop", num_cycles, 50, 100);
     phase("bursts", num_cycles / 2, 50, 50);
-
-    // Reset with entries inside, then run again from empty
-    $display("[%0t] reset", $time);
-    @(negedge clk);
-    push  = '0;
-    pop   = 1'b0;
-    rst_n = 1'b0;
-    model_q.delete();
-    repeat (2) @(negedge clk);
-    rst_n = 1'b1;
-    phase("after reset", num_cycles / 4, 60, 60);
+    reset_with_entries(60, 60);
 
     @(negedge clk);
     check_outputs();
     $display("%0d cycles, %0d pushed, %0d popped, %0d cycles full, %0d cycles with RAM entries",
              cycles, pushed, popped, full_cycles, ram_cycles);
-    if (errors == 0 && popped > 0 && full_cycles > 0 && ram_cycles > 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors, %0d cycles full, %0d cycles with RAM entries", errors,
-               full_cycles, ram_cycles);
-    end
-    $finish;
+    failure = $sformatf("%0d errors, %0d cycles full, %0d cycles with RAM entries", errors,
+                        full_cycles, ram_cycles);
+    finish_test(errors == 0 && popped > 0 && full_cycles > 0 && ram_cycles > 0, failure);
   end
 
-  // Stop a hung run
-  initial begin
-    #(64'd100 * 64'd1000000);
-    $error("watchdog: simulation did not finish");
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
+  `include "tb_tcms_watchdog.svh"
 
 endmodule

@@ -1,2 +1,3 @@
 // RAM wrapper testbench
++incdir+dv/common
 dv/common/tb_tcms_ram_1r1w.sv

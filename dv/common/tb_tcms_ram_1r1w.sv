@@ -11,13 +11,12 @@ module tb_tcms_ram_1r1w #(
   localparam int unsigned HalfWidth = 32;
   localparam int unsigned HotWords = 4;
   localparam int unsigned ProgressCycles = 20000;
-  localparam longint unsigned WatchdogCycles = 64'd50000000;
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [Halves-1:0][HalfWidth-1:0] word_t;
 
-  logic                      clk;
-  logic                      rst_n;
+  `include "tb_tcms_common.svh"
+
   logic                      re;
   addr_t                     raddr;
   word_t                     rdata;
@@ -64,12 +63,8 @@ module tb_tcms_ram_1r1w #(
   int unsigned                     same_tile;
   int unsigned                     dropped;
   int unsigned                     clears;
-  int unsigned                     errors;
   int unsigned                     num_cycles;
   addr_t                           hot_addr         [HotWords];
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
 
   function automatic int unsigned key_of(addr_t addr, int h);
     return int'(addr) * Halves + h;
@@ -288,10 +283,8 @@ module tb_tcms_ram_1r1w #(
     @(negedge clk);
     check_read();
     idle();
-    rst_n        = 1'b0;
     expect_valid = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    hold_reset(3);
   endtask
 
   // Read every pair word back
@@ -314,9 +307,8 @@ module tb_tcms_ram_1r1w #(
   endtask
 
   initial begin
-    if (!$value$plusargs("cycles=%d", num_cycles)) begin
-      num_cycles = 200000;
-    end
+    string failure;
+    num_cycles = cycles_per_mix(200000);
     $display("RAM wrapper test: Depth %0d, %s, %0d cycles per mix", Depth,
              (Depth * 64 > 4096) ? "macro tiles" : "flops", num_cycles);
     errors           = 0;
@@ -340,9 +332,7 @@ module tb_tcms_ram_1r1w #(
     wdata      = '0;
     clr_addr   = '0;
     last_waddr = '0;
-    rst_n      = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    hold_reset(4);
 
     // Start from the unknown initial contents, then from a cleared RAM
     phase("uninitialized", num_cycles / 8, 50, 50, 0);
@@ -365,21 +355,15 @@ module tb_tcms_ram_1r1w #(
              read_after_write, same_tile);
     $display("%0d reads in the tile word of a write, %0d same pair word accesses dropped",
              same_tile_word, dropped);
-    if (errors == 0 && checked_halves > 0 && read_after_write > 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors, %0d halves checked, %0d reads right after a write",
-               errors, checked_halves, read_after_write);
-    end
-    $finish;
+    failure = $sformatf(
+        "%0d errors, %0d halves checked, %0d reads right after a write",
+        errors,
+        checked_halves,
+        read_after_write
+    );
+    finish_test(errors == 0 && checked_halves > 0 && read_after_write > 0, failure);
   end
 
-  // Stop a hung run after a fixed number of cycles
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: simulation did not finish in %0d cycles", WatchdogCycles);
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
+  `include "tb_tcms_watchdog.svh"
 
 endmodule

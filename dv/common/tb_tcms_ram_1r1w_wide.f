@@ -1,2 +1,3 @@
 // Queue RAM wrapper testbench
++incdir+dv/common
 dv/common/tb_tcms_ram_1r1w_wide.sv

@@ -12,8 +12,8 @@ module tb_tcms_ram_1r1w_wide #(
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [Width-1:0] word_t;
 
-  logic  clk;
-  logic  rst_n;
+  `include "tb_tcms_common.svh"
+
   logic  re;
   addr_t raddr;
   word_t rdata;
@@ -37,18 +37,14 @@ module tb_tcms_ram_1r1w_wide #(
   );
 
   // Reference words, only those written
-  word_t       ref_mem       [int unsigned];
+  word_t       ref_mem      [int unsigned];
   logic        expect_valid;
   word_t       expect_data;
   int unsigned cycles;
   int unsigned reads;
   int unsigned checked;
   int unsigned held_checks;
-  int unsigned errors;
   int unsigned num_cycles;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
 
   function automatic word_t random_word();
     word_t value;
@@ -98,9 +94,8 @@ module tb_tcms_ram_1r1w_wide #(
   endtask
 
   initial begin
-    if (!$value$plusargs("cycles=%d", num_cycles)) begin
-      num_cycles = 50000;
-    end
+    string failure;
+    num_cycles = cycles_per_mix(50000);
     $display("Queue RAM test: Width %0d, Depth %0d, tiles %0d, %0d cycles per mix", Width, Depth,
              UseTiles, num_cycles);
     cycles       = 0;
@@ -114,9 +109,7 @@ module tb_tcms_ram_1r1w_wide #(
     raddr        = '0;
     waddr        = '0;
     wdata        = '0;
-    rst_n        = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    hold_reset(4);
 
     $display("[%0t] phase fill", $time);
     for (int unsigned i = 0; i < num_cycles; i++) step(20, 90);
@@ -128,20 +121,10 @@ module tb_tcms_ram_1r1w_wide #(
     @(negedge clk);
     $display("%0d cycles, %0d reads, %0d checked, %0d held words checked", cycles, reads, checked,
              held_checks);
-    if (errors == 0 && checked > num_cycles && held_checks > 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors, %0d checked", errors, checked);
-    end
-    $finish;
+    failure = $sformatf("%0d errors, %0d checked", errors, checked);
+    finish_test(errors == 0 && checked > num_cycles && held_checks > 0, failure);
   end
 
-  // Stop a hung run
-  initial begin
-    #(64'd100 * 64'd1000000);
-    $error("watchdog: simulation did not finish");
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
+  `include "tb_tcms_watchdog.svh"
 
 endmodule

@@ -1,2 +1,3 @@
 // Skid buffer testbench
++incdir+dv/common
 dv/common/tb_tcms_skid.sv

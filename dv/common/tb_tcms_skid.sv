@@ -8,8 +8,8 @@ module tb_tcms_skid;
 
   typedef logic [DataWidth-1:0] data_t;
 
-  logic  clk;
-  logic  rst_n;
+  `include "tb_tcms_common.svh"
+
   logic  in_valid;
   logic  in_ready;
   data_t in_data;
@@ -37,11 +37,7 @@ module tb_tcms_skid;
   int unsigned sent;
   int unsigned received;
   int unsigned stalls;
-  int unsigned errors;
   int unsigned num_cycles;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
 
   // Take the handshakes of one edge into the reference
   task automatic sample (output bit in_fire);
@@ -94,9 +90,8 @@ module tb_tcms_skid;
   endtask
 
   initial begin
-    if (!$value$plusargs("cycles=%d", num_cycles)) begin
-      num_cycles = 100000;
-    end
+    string failure;
+    num_cycles = cycles_per_mix(100000);
     $display("Skid buffer test: %0d cycles per mix", num_cycles);
     cycles    = 0;
     sent      = 0;
@@ -107,9 +102,7 @@ module tb_tcms_skid;
     in_valid  = 1'b0;
     in_data   = '0;
     out_ready = 1'b0;
-    rst_n     = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    hold_reset(4);
 
     phase("random", num_cycles, 70, 70, 1'b0);
     phase("backpressure", num_cycles / 2, 90, 30, 1'b0);
@@ -126,20 +119,10 @@ module tb_tcms_skid;
       $error("input stalled %0d times with the output always ready", stalls);
       errors++;
     end
-    if (errors == 0 && received > 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    failure = $sformatf("%0d errors", errors);
+    finish_test(errors == 0 && received > 0, failure);
   end
 
-  // Stop a hung run
-  initial begin
-    #(64'd100 * 64'd1000000);
-    $error("watchdog: simulation did not finish");
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
+  `include "tb_tcms_watchdog.svh"
 
 endmodule
