@@ -34,6 +34,8 @@ module tb_tcms_fifo #(
       .free_o      (free)
   );
 
+  tcms_tb_watchdog u_watchdog (.clk_i(clk));
+
   `include "tb_tcms_fifo_common.svh"
 
   // Compare every output with the reference
@@ -108,7 +110,5 @@ module tb_tcms_fifo #(
     failure = $sformatf("%0d errors, %0d cycles full", errors, full_cycles);
     finish_test(errors == 0 && popped > 0 && full_cycles > 0, failure);
   end
-
-  `include "tb_tcms_watchdog.svh"
 
 endmodule

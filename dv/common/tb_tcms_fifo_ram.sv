@@ -36,6 +36,8 @@ module tb_tcms_fifo_ram #(
       .free_o      (free)
   );
 
+  tcms_tb_watchdog u_watchdog (.clk_i(clk));
+
   `include "tb_tcms_fifo_common.svh"
 
   int unsigned ram_cycles;
@@ -121,7 +123,5 @@ module tb_tcms_fifo_ram #(
                         full_cycles, ram_cycles);
     finish_test(errors == 0 && popped > 0 && full_cycles > 0 && ram_cycles > 0, failure);
   end
-
-  `include "tb_tcms_watchdog.svh"
 
 endmodule

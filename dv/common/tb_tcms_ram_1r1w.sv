@@ -43,6 +43,8 @@ module tb_tcms_ram_1r1w #(
       .clr_addr_i(clr_addr)
   );
 
+  tcms_tb_watchdog u_watchdog (.clk_i(clk));
+
   // Reference: one entry per known half, keyed by pair word and half
   logic            [HalfWidth-1:0] ref_mem          [int unsigned];
 
@@ -363,7 +365,5 @@ module tb_tcms_ram_1r1w #(
     );
     finish_test(errors == 0 && checked_halves > 0 && read_after_write > 0, failure);
   end
-
-  `include "tb_tcms_watchdog.svh"
 
 endmodule

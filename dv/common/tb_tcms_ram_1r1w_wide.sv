@@ -36,6 +36,8 @@ module tb_tcms_ram_1r1w_wide #(
       .wdata_i(wdata)
   );
 
+  tcms_tb_watchdog u_watchdog (.clk_i(clk));
+
   // Reference words, only those written
   word_t       ref_mem      [int unsigned];
   logic        expect_valid;
@@ -124,7 +126,5 @@ module tb_tcms_ram_1r1w_wide #(
     failure = $sformatf("%0d errors, %0d checked", errors, checked);
     finish_test(errors == 0 && checked > num_cycles && held_checks > 0, failure);
   end
-
-  `include "tb_tcms_watchdog.svh"
 
 endmodule

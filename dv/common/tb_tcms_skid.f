@@ -1,3 +1,4 @@
 // Skid buffer testbench
 +incdir+dv/common
+dv/common/tcms_tb_watchdog.sv
 dv/common/tb_tcms_skid.sv

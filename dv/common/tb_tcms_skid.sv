@@ -30,6 +30,8 @@ module tb_tcms_skid;
       .out_data_o (out_data)
   );
 
+  tcms_tb_watchdog u_watchdog (.clk_i(clk));
+
   // Reference queue of accepted items
   data_t       model_q    [$];
   data_t       next_data;
@@ -122,7 +124,5 @@ module tb_tcms_skid;
     failure = $sformatf("%0d errors", errors);
     finish_test(errors == 0 && received > 0, failure);
   end
-
-  `include "tb_tcms_watchdog.svh"
 
 endmodule
