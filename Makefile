@@ -60,10 +60,11 @@ lint:
 	done; \
 	exit $$status
 
-test: export TCMS_SIM_TEST = $(SIM_TEST)
-test: export TCMS_SIM_TEST_PARAM = $(SIM_TEST_PARAM)
-test: export TCMS_SIM_TEST_INIT = $(SIM_TEST_INIT)
-test: export TCMS_SIM_TEST_C = $(SIM_TEST_C)
+# Simulator commands of the test and mutant runners
+test mutants: export TCMS_SIM_TEST = $(SIM_TEST)
+test mutants: export TCMS_SIM_TEST_PARAM = $(SIM_TEST_PARAM)
+test mutants: export TCMS_SIM_TEST_INIT = $(SIM_TEST_INIT)
+test mutants: export TCMS_SIM_TEST_C = $(SIM_TEST_C)
 test: export TCMS_VSIM_TEST_BUILD = $(VSIM_TEST_BUILD)
 test: export TCMS_VSIM_TEST_PARAM = $(VSIM_TEST_PARAM)
 test: export TCMS_VSIM_TEST_INIT = $(VSIM_TEST_INIT)
@@ -144,10 +145,6 @@ pnr-unit:
 	echo "$(PNR_UNIT): done, equivalence exit $$equiv_status"; \
 	[ $$equiv_status -eq 0 ]
 
-mutants: export TCMS_SIM_TEST = $(SIM_TEST)
-mutants: export TCMS_SIM_TEST_PARAM = $(SIM_TEST_PARAM)
-mutants: export TCMS_SIM_TEST_INIT = $(SIM_TEST_INIT)
-mutants: export TCMS_SIM_TEST_C = $(SIM_TEST_C)
 mutants:
 	@if [ ! -f $(MUTANT_RUNNER) ]; then \
 	  echo "mutants: $(MUTANT_RUNNER) does not exist yet, so no mutant ran" >&2; exit 1; \
@@ -155,7 +152,8 @@ mutants:
 	$(PYTHON) $(MUTANT_RUNNER) --build-dir $(BUILD)/mutants --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)')
 
 # Count every test, formal task and other check, and close with one summary line. The proofs run
-# in the background from the start, and the other checks share the remaining jobs with them.
+# in the background from the start, and the other checks share the remaining jobs with them. A
+# runner that fails without writing a failed count is counted as one failure.
 CI_JOBS := $(shell jobs=$$(( $(JOBS) - $(FORMAL_JOBS) )); [ $$jobs -ge 1 ] || jobs=1; echo $$jobs)
 
 ci:
@@ -168,6 +166,14 @@ ci:
 	    echo "CHECK FAIL $$1"; failed=$$((failed + 1)); \
 	  fi; \
 	}; \
+	add_counts() { \
+	  if [ -f $$2 ]; then read counts_passed counts_failed < $$2; \
+	  else counts_passed=0; counts_failed=0; fi; \
+	  if [ $$1 -ne 0 ] && [ $$counts_failed -eq 0 ]; then \
+	    echo "CHECK FAIL $$3 runner"; counts_failed=1; \
+	  fi; \
+	  passed=$$((passed + counts_passed)); failed=$$((failed + counts_failed)); \
+	}; \
 	check lint; \
 	echo "=== formal, started in the background, log in $(BUILD)/ci_formal.log"; \
 	rm -f $(BUILD)/formal_counts $(BUILD)/ci_formal.log; mkdir -p $(BUILD); \
@@ -176,12 +182,7 @@ ci:
 	echo "=== test"; \
 	rm -f $(BUILD)/test_counts; \
 	if $(MAKE) --no-print-directory test JOBS=$(CI_JOBS) TEST_COUNTS=$(BUILD)/test_counts; then test_status=0; else test_status=1; fi; \
-	if [ -f $(BUILD)/test_counts ]; then read tests_passed tests_failed < $(BUILD)/test_counts; \
-	else tests_passed=0; tests_failed=0; fi; \
-	if [ $$test_status -ne 0 ] && [ $$tests_failed -eq 0 ]; then \
-	  echo "CHECK FAIL test runner"; tests_failed=1; \
-	fi; \
-	passed=$$((passed + tests_passed)); failed=$$((failed + tests_failed)); \
+	add_counts $$test_status $(BUILD)/test_counts test; \
 	check elab; \
 	check "coverage JOBS=$(CI_JOBS)"; \
 	if [ -f $(MUTANT_RUNNER) ]; then check "mutants JOBS=$(CI_JOBS)"; \
@@ -189,12 +190,7 @@ ci:
 	echo "=== formal, waiting for the proofs"; \
 	if wait $$formal_pid; then formal_status=0; else formal_status=1; fi; \
 	cat $(BUILD)/ci_formal.log; \
-	if [ -f $(BUILD)/formal_counts ]; then read formal_passed formal_failed < $(BUILD)/formal_counts; \
-	else formal_passed=0; formal_failed=0; fi; \
-	if [ $$formal_status -ne 0 ] && [ $$formal_failed -eq 0 ]; then \
-	  echo "CHECK FAIL formal runner"; formal_failed=1; \
-	fi; \
-	passed=$$((passed + formal_passed)); failed=$$((failed + formal_failed)); \
+	add_counts $$formal_status $(BUILD)/formal_counts formal; \
 	echo "CI wall time: $$(( $$(date +%s) - start )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
