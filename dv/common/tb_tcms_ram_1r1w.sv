@@ -232,17 +232,32 @@ module tb_tcms_ram_1r1w #(
     end
   endtask
 
+  // Clear one tile word in the next cycle
+  task automatic clear_word(int unsigned word);
+    @(negedge clk);
+    check_read();
+    idle();
+    clr      = 1'b1;
+    clr_addr = TileAddrWidth'(word);
+    clears++;
+    clear_reference(clr_addr);
+  endtask
+
+  // Read one pair word in the next cycle
+  task automatic read_word(addr_t addr);
+    @(negedge clk);
+    check_read();
+    idle();
+    re    = 1'b1;
+    raddr = addr;
+    expect_read();
+  endtask
+
   // Sweep every tile word as the bank controller does after reset
   task automatic clear_sweep();
     $display("[%0t] clear sweep", $time);
     for (int unsigned w = 0; w < TileWords; w++) begin
-      @(negedge clk);
-      check_read();
-      idle();
-      clr      = 1'b1;
-      clr_addr = TileAddrWidth'(w);
-      clears++;
-      clear_reference(w);
+      clear_word(w);
       cycles++;
     end
   endtask
@@ -262,19 +277,8 @@ module tb_tcms_ram_1r1w #(
       for (int h = 0; h < Halves; h++) begin
         ref_mem[key_of(addr, h)] = wdata[h];
       end
-      @(negedge clk);
-      check_read();
-      idle();
-      clr      = 1'b1;
-      clr_addr = TileAddrWidth'(addr);
-      clears++;
-      clear_reference(clr_addr);
-      @(negedge clk);
-      check_read();
-      idle();
-      re    = 1'b1;
-      raddr = addr;
-      expect_read();
+      clear_word(int'(addr));
+      read_word(addr);
       cycles += 3;
     end
   endtask
@@ -293,12 +297,7 @@ module tb_tcms_ram_1r1w #(
   task automatic read_back();
     $display("[%0t] read back", $time);
     for (int unsigned w = 0; w < Depth; w++) begin
-      @(negedge clk);
-      check_read();
-      idle();
-      re    = 1'b1;
-      raddr = addr_t'(w);
-      expect_read();
+      read_word(addr_t'(w));
       cycles++;
     end
     @(negedge clk);
