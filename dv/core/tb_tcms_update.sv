@@ -33,8 +33,8 @@ module tb_tcms_update;
     commit_t  commit;
   } record_t;
 
-  logic                         clk;
-  logic                         rst_n;
+  `include "tb_tcms_common.svh"
+
   issue_t        [NumSlots-1:0] a_issue;
   read_t         [NumSlots-1:0] a_read;
   group_weight_t [NumSlots-1:0] a_group_weight;
@@ -47,7 +47,6 @@ module tb_tcms_update;
   int unsigned                  cycle;
   int unsigned                  last_marker;
   bit                           copy;
-  int unsigned                  errors;
   int unsigned                  checked;
   int unsigned                  forwards_seen;
   int unsigned                  folds_seen;
@@ -63,11 +62,7 @@ module tb_tcms_update;
       .result_o        (result)
   );
 
-  initial begin
-    clk = 1'b0;
-  end
-
-  always #1 clk = !clk;
+  tcms_tb_watchdog #(.Cycles(WatchdogCycles)) u_watchdog (.clk_i(clk));
 
   // Reference arithmetic
   function automatic counter_t sat_add(longint unsigned base, longint unsigned weight);
@@ -708,14 +703,6 @@ module tb_tcms_update;
       $display("TEST FAILED (%0d errors)", errors);
       $error("tb_tcms_update: %0d errors", errors);
     end
-    $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $display("TEST FAILED (watchdog)");
-    $error("tb_tcms_update: watchdog expired");
     $finish;
   end
 

@@ -1,2 +1,3 @@
 // Drain testbench
++incdir+dv/common
 dv/unit/tb_tcms_drain.sv

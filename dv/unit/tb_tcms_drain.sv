@@ -19,8 +19,8 @@ module tb_tcms_drain;
   typedef logic [AxiAddrWidth-1:0] addr_t;
   typedef counter_t [CountersPerBeat-1:0][1:0] pair_data_t;
 
-  logic                                               clk;
-  logic                                               rst_n;
+  `include "tb_tcms_common.svh"
+
   logic                                               drain_start;
   addr_t                                              base;
   drain_rd_t                                          drain_rd;
@@ -91,11 +91,7 @@ module tb_tcms_drain;
       .image_bad_o       (image_bad)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
   // Test state
-  int unsigned           errors;
   int unsigned           drain_limit;
   longint unsigned       cycle;
 
@@ -640,6 +636,7 @@ module tb_tcms_drain;
   longint unsigned abandon_at;
 
   initial begin
+    string failure;
     if (!$value$plusargs("rounds=%d", rounds)) begin
       rounds = 3;
     end
@@ -715,12 +712,8 @@ module tb_tcms_drain;
       run_drain($sformatf("random %0d", i), 1'b0);
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    failure = $sformatf("%0d errors", errors);
+    finish_test(errors == 0, failure);
   end
 
 endmodule

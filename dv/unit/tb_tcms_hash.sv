@@ -38,8 +38,8 @@ module tb_tcms_hash;
 
   typedef seed_t [NumRows-1:0] seed_set_t;
 
-  logic         clk;
-  logic         rst_n;
+  `include "tb_tcms_common.svh"
+
   intake_beat_t beat_in;
   epoch_cfg_t   epoch_cfg;
   logic         cfg_load;
@@ -54,17 +54,15 @@ module tb_tcms_hash;
       .beat_o     (beat_out)
   );
 
+  tcms_tb_watchdog #(.Cycles(MaxCycles)) u_watchdog (.clk_i(clk));
+
   seed_set_t   model_seed;
   hash_beat_t  expect_q   [$];
   int unsigned cycles;
   int unsigned updates;
   int unsigned markers;
   int unsigned loads;
-  int unsigned errors;
   int unsigned num_beats;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
 
   // Reference index of one row
   function automatic index_t expect_index(int unsigned row, seed_t seed, key_t key);
@@ -234,6 +232,7 @@ module tb_tcms_hash;
   endtask
 
   initial begin
+    string failure;
     if (!$value$plusargs("beats=%d", num_beats)) begin
       num_beats = 20000;
     end
@@ -264,20 +263,8 @@ module tb_tcms_hash;
       drive(100, 0, 0);
     end
     $display("%0d cycles, %0d updates, %0d markers, %0d loads", cycles, updates, markers, loads);
-    if (errors == 0 && updates > num_beats && markers > 0 && loads > 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
-  end
-
-  // Stop a hung run
-  initial begin
-    repeat (MaxCycles) @(posedge clk);
-    $error("watchdog: simulation did not finish");
-    $display("TEST FAILED: watchdog");
-    $finish;
+    failure = $sformatf("%0d errors", errors);
+    finish_test(errors == 0 && updates > num_beats && markers > 0 && loads > 0, failure);
   end
 
 endmodule

@@ -1,2 +1,4 @@
 // Reporter testbench
++incdir+dv/common
+dv/common/tcms_tb_watchdog.sv
 dv/unit/tb_tcms_reporter.sv

@@ -12,8 +12,8 @@ module tb_tcms_reporter;
 
   typedef logic [SlotWidth:0] event_count_t;
 
-  logic               clk;
-  logic               rst_n;
+  `include "tb_tcms_common.svh"
+
   result_t            result;
   key_t               key_head      [2];
   logic         [1:0] key_valid;
@@ -91,12 +91,8 @@ module tb_tcms_reporter;
   int unsigned seen_reports;
   int unsigned seen_evicts;
   int unsigned credit_starved;
-  int unsigned errors;
   int unsigned total_reports;
   int unsigned total_evicts;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
 
   function automatic key_t random_key();
     return key_t'({$urandom, $urandom, $urandom, $urandom});
@@ -622,9 +618,8 @@ module tb_tcms_reporter;
 
   initial begin
     int unsigned length;
-    if (!$value$plusargs("cycles=%d", length)) begin
-      length = 6000;
-    end
+    string failure;
+    length = cycles_per_mix(6000);
     $display("Reporter test: %0d slots, %0d filter entries, report FIFO %0d, %0d-bit key",
              NumSlots, FilterEntries, ReportFifoDepth, KeyWidth);
     cycles = 0;
@@ -661,21 +656,11 @@ module tb_tcms_reporter;
     $display("%0d cycles, %0d updates, %0d reports, %0d evictions, %0d markers, %0d loads", cycles,
              updates, transfers, total_evicts, markers_seen, loads);
     $display("%0d same-key pairs, %0d cycles short of credits", pair_repeats, credit_starved);
-    if (errors == 0 && total_evicts > 0 && credit_starved > 0
-        && (NumSlots == 1 || pair_repeats > 0)) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
-  end
-
-  // Stop a hung run
-  initial begin
-    repeat (MaxCycles) @(posedge clk);
-    $error("watchdog: simulation did not finish");
-    $display("TEST FAILED: watchdog");
-    $finish;
+    failure = $sformatf("%0d errors", errors);
+    finish_test(
+        errors == 0 && total_evicts > 0 && credit_starved > 0
+                && (NumSlots == 1 || pair_repeats > 0),
+        failure);
   end
 
 endmodule
