@@ -25,6 +25,8 @@ LINE_LIMIT = 90.0
 BRANCH_LIMIT = 90.0
 BUILD_TIMEOUT_S = 3600
 COVER_FILE = "dv/cover/tcms_cover_points.sv"
+# The cover points include the register map of the top-level testbench
+COVER_INCLUDE = "+incdir+dv/top"
 COVER_NAME = re.compile(r"^\s*(\w+_C)\s*:", re.MULTILINE)
 
 # Shorter runs of the long tests, by list name or by +test= value. A plusarg
@@ -85,7 +87,7 @@ def fields_of(group, **more):
     c_files = " ".join(run_tests.fill_str(template("TCMS_COV_C"), file=f) for f in group.c_files)
     fields = dict(design=f"rtl/tcms_{group.build}.f", models="rtl/sim_models.f",
                   tb=group.tb_list, top=group.top, params=params, c=c_files,
-                  cover=COVER_FILE, dir=group.dir)
+                  cover=f"{COVER_INCLUDE} {COVER_FILE}", dir=group.dir)
     fields.update(more)
     return fields
 

@@ -42,43 +42,7 @@ module tcms_cover_points
   typedef logic [ApbAddrWidth-1:0] reg_addr_t;
   typedef logic [TallyWidth-1:0] tally_t;
 
-  // Register map
-  localparam reg_addr_t RegId = 12'h000;
-  localparam reg_addr_t RegBuild = 12'h004;
-  localparam reg_addr_t RegCtrl = 12'h008;
-  localparam reg_addr_t RegCmd = 12'h00C;
-  localparam reg_addr_t RegStatus = 12'h010;
-  localparam reg_addr_t RegIntStatus = 12'h014;
-  localparam reg_addr_t RegEpoch = 12'h01C;
-  localparam reg_addr_t RegPeriod = 12'h020;
-  localparam reg_addr_t RegMode = 12'h028;
-  localparam reg_addr_t RegKeyMask0 = 12'h030;
-  localparam reg_addr_t RegKeyMask3 = 12'h03C;
-  localparam reg_addr_t RegDrainBaseLo = 12'h050;
-  localparam reg_addr_t RegDrainBaseHi = 12'h054;
-  localparam reg_addr_t RegLastEpoch = 12'h060;
-  localparam reg_addr_t RegUpdates = 12'h080;
-  localparam reg_addr_t RegHeldSwaps = 12'h08C;
-  localparam reg_addr_t RegFilterEvictions = 12'h094;
-  localparam reg_addr_t RegDrainErrors = 12'h098;
-
-  // Register fields
-  localparam int unsigned CtrlEnable = 0;
-  localparam int unsigned CtrlTimerEn = 1;
-  localparam int unsigned CtrlTickEn = 2;
-  localparam int unsigned CmdSwap = 0;
-  localparam int unsigned CmdApply = 1;
-  localparam int unsigned StatusClearing = 0;
-  localparam int unsigned StatusSwapBusy = 1;
-  localparam int unsigned StatusDraining = 2;
-  localparam int unsigned StatusHeld = 3;
-  localparam int unsigned StatusApplyPending = 4;
-  localparam int unsigned StatusImageBad = 5;
-  localparam int unsigned StatusIdle = 6;
-  localparam int unsigned IntFilterEvict = 2;
-  localparam int unsigned IntSwapHeld = 3;
-  localparam logic [RegWidth-1:0] PeriodMin = 40000;
-  localparam logic [RegWidth-1:0] PeriodMax = 20000000;
+  `include "tcms_reg_map.svh"
 
   // Report fields
   localparam int unsigned EpochLsb = 160;
