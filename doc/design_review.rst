@@ -168,6 +168,10 @@ The RTL of the intake, the epoch manager, the drain, the reporter, the registers
      - Serious
      - The drain sends a burst's data once its address is on offer. The data of that burst may complete ahead of its address, and the next burst's data waits for its own address.
      - ``drain_large_aw_waits_for_w`` and ``drain_small_aw_waits_for_w`` (the drain unit testbench with a slave that takes an address only once its data is offered)
+   * - ``STATUS`` is read with its access phase in the cycle an update is accepted into an empty block. The interface counted the update as in the block from that cycle, but ``STATUS.IDLE`` read 1, because the intake's busy flag is a register.
+     - Minor
+     - The interface counts an update from the cycle after its acceptance. Showing it in the acceptance cycle would put ``s_axis_tvalid_i`` into the read data path.
+     - None (specification only)
 
 Findings of the specification-based tests
 =========================================

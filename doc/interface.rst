@@ -460,7 +460,7 @@ The APB4 slave is 32 bits wide with 12 address bits. It completes every transfer
      - 0
      - Write responses other than OKAY
 
-Counters marked RC are 32 bits, wrap around, and are cleared by a write of any value. ``irq_o`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. ``STATUS.IDLE`` is 1 when no update is in the block, no swap is in progress and the clear has finished. An update is in the block from its acceptance until its report, if it has one, has been transferred on ``m_axis``. The block is idle, for ``CMD.APPLY``, exactly when ``STATUS.IDLE`` is 1.
+Counters marked RC are 32 bits, wrap around, and are cleared by a write of any value. ``irq_o`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. ``STATUS.IDLE`` is 1 when no update is in the block, no swap is in progress and the clear has finished. An update is in the block from the cycle after its acceptance until its report, if it has one, has been transferred on ``m_axis``, so a read whose access phase falls in the acceptance cycle itself can still show ``IDLE`` as 1. This keeps ``s_axis_tvalid_i`` out of the read data path. The block is idle, for ``CMD.APPLY``, exactly when ``STATUS.IDLE`` is 1.
 
 The register header for software is ``sw/tcms_regs.h``.
 
