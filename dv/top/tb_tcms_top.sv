@@ -3157,14 +3157,204 @@ module tb_tcms_top;
 
   initial begin
     wait (test_go);
+    if (test_name == "rep_threshold_exact") begin
+      test_rep_threshold_exact();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_threshold_limits") begin
+      test_rep_threshold_limits();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_filter_boundary") begin
+      test_rep_filter_boundary();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_apply_rules") begin
+      test_rep_apply_rules();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_apply_rearm") begin
+      test_rep_apply_rearm();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_apply_weight_zero") begin
+      test_rep_apply_weight_zero();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_apply_held") begin
+      test_rep_apply_held();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_apply_rearm_clear") begin
+      test_rep_apply_rearm_clear();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_merge_interrupt") begin
+      test_rep_merge_interrupt();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_evict_race") begin
+      test_rep_evict_race();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_held_race") begin
+      test_rep_held_race();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_tuple_alias") begin
+      test_rep_tuple_alias();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_apply_drain_end") begin
+      test_rep_apply_drain_end();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_marker_same_key") begin
+      test_rep_marker_same_key();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_random") begin
+      test_rep_random();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_marker_wait_merge") begin
+      test_rep_marker_wait_merge();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_apply_offered") begin
+      test_rep_apply_offered();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_apply_reports_held") begin
+      test_rep_apply_reports_held();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_mask_words") begin
+      test_rep_mask_words();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_seed_rows") begin
+      test_rep_seed_rows();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_swap_busy_reports") begin
+      test_rep_swap_busy_reports();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_report_backpressure") begin
+      test_rep_report_backpressure();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rep_folds_status") begin
+      test_rep_folds_status();
+      test_end = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
     if (!(test_name inside {
           "hash", "smoke", "same_keys", "gaps_backpressure", "partial_collision", "swap_in_flight",
-          "saturation", "slverr_reset", "reset_traffic", "cfg_marker", "swap_sources", "filter_full",
-          "weight_zero", "cfg_split_apply", "timer_period", "swap_held", "irq_rules", "apb_regs",
-          "irq", "throughput_uniform", "throughput_zipf", "idle", "drain_cycles", "swap_stall",
-          "random_mix", "stress"
+          "saturation", "slverr_reset", "reset_traffic", "cfg_marker", "swap_sources",
+          "filter_full", "weight_zero", "cfg_split_apply", "timer_period", "swap_held", "irq_rules",
+          "apb_regs", "irq", "throughput_uniform", "throughput_zipf", "idle", "drain_cycles",
+          "swap_stall", "random_mix", "stress", "rep_threshold_exact", "rep_threshold_limits",
+          "rep_filter_boundary", "rep_apply_rules", "rep_apply_rearm", "rep_apply_weight_zero",
+          "rep_apply_held", "rep_apply_rearm_clear", "rep_merge_interrupt", "rep_evict_race",
+          "rep_held_race", "rep_tuple_alias", "rep_apply_drain_end", "rep_marker_same_key",
+          "rep_random", "rep_marker_wait_merge", "rep_apply_offered", "rep_apply_reports_held",
+          "rep_mask_words", "rep_seed_rows", "rep_swap_busy_reports", "rep_report_backpressure",
+          "rep_folds_status"
         })) begin
-      test_reports(test_name);
+      fail($sformatf("unknown test %s", test_name));
       test_end = 1'b1;
     end
   end

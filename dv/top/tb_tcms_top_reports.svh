@@ -1398,32 +1398,3 @@
       end
     end
   endtask
-
-  task automatic test_reports(string name);
-    case (name)
-      "rep_threshold_exact": test_rep_threshold_exact();
-      "rep_threshold_limits": test_rep_threshold_limits();
-      "rep_filter_boundary": test_rep_filter_boundary();
-      "rep_apply_rules": test_rep_apply_rules();
-      "rep_apply_rearm": test_rep_apply_rearm();
-      "rep_apply_weight_zero": test_rep_apply_weight_zero();
-      "rep_apply_held": test_rep_apply_held();
-      "rep_apply_rearm_clear": test_rep_apply_rearm_clear();
-      "rep_merge_interrupt": test_rep_merge_interrupt();
-      "rep_evict_race": test_rep_evict_race();
-      "rep_held_race": test_rep_held_race();
-      "rep_tuple_alias": test_rep_tuple_alias();
-      "rep_apply_drain_end": test_rep_apply_drain_end();
-      "rep_marker_same_key": test_rep_marker_same_key();
-      "rep_random": test_rep_random();
-      "rep_marker_wait_merge": test_rep_marker_wait_merge();
-      "rep_apply_offered": test_rep_apply_offered();
-      "rep_apply_reports_held": test_rep_apply_reports_held();
-      "rep_mask_words": test_rep_mask_words();
-      "rep_seed_rows": test_rep_seed_rows();
-      "rep_swap_busy_reports": test_rep_swap_busy_reports();
-      "rep_report_backpressure": test_rep_report_backpressure();
-      "rep_folds_status": test_rep_folds_status();
-      default: fail($sformatf("unknown test %s", name));
-    endcase
-  endtask
