@@ -19,4 +19,5 @@ coverage:
 	@mkdir -p $(COVERAGE_DIR)
 	$(PYTHON) dv/coverage.py --list $(COVERAGE_LIST) --build-dir $(COVERAGE_DIR) --jobs $(JOBS) \
 	  --tops '$(COVERAGE_TOPS)' --builds '$(COVERAGE_BUILDS)' --waivers $(COVERAGE_WAIVERS) \
-	  $(if $(ONLY),--only '$(ONLY)') $(if $(REPORT_ONLY),--report-only)
+	  $(if $(ONLY),--only '$(ONLY)') $(if $(REPORT_ONLY),--report-only) \
+	  $(if $(JOB_SLOTS),--slots $(JOB_SLOTS))

@@ -9,6 +9,7 @@ the totals against the limits. The tool commands come from the environment
 
 import argparse
 import concurrent.futures
+import heapq
 import os
 import re
 import shlex
@@ -104,6 +105,8 @@ class Runner:
         self.results = []
         self.run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
         self.pending = []
+        self.ready = []
+        self.slots = run_tests.Slots(args.jobs, args.slots)
 
     def say(self, text):
         with self.lock:
@@ -113,8 +116,12 @@ class Runner:
         os.makedirs(group.dir, exist_ok=True)
         cmd = run_tests.fill(template("TCMS_COV_BUILD"), **fields_of(group))
         log_path = os.path.join(group.dir, "build.log")
-        self.say(f"BUILD      {os.path.basename(group.dir)} started")
-        code, seconds = run_logged(cmd, log_path, BUILD_TIMEOUT_S)
+        handle = self.slots.take()
+        try:
+            self.say(f"BUILD      {os.path.basename(group.dir)} started")
+            code, seconds = run_logged(cmd, log_path, BUILD_TIMEOUT_S)
+        finally:
+            self.slots.give(handle)
         group.ok = code == 0
         if code is None:
             group.reason = "wall-time limit reached"
@@ -125,9 +132,21 @@ class Runner:
         self.say(f"{verdict:10s} {os.path.basename(group.dir):40s} {seconds:7.1f} s  {log_path}{note}")
         for test in group.tests:
             if group.ok:
-                self.pending.append(self.run_pool.submit(self.run_test, group, test))
+                with self.lock:
+                    heapq.heappush(self.ready, (test.lineno, test.name, group, test))
+                self.pending.append(self.run_pool.submit(self.run_next))
             else:
                 self.record(test, False, "build failed", 0.0, log_path, None)
+
+    def run_next(self):
+        # Pick the test once a slot is free, so the earliest in the list goes first
+        handle = self.slots.take()
+        try:
+            with self.lock:
+                _, _, group, test = heapq.heappop(self.ready)
+            self.run_test(group, test)
+        finally:
+            self.slots.give(handle)
 
     def run_test(self, group, test):
         test_dir = os.path.abspath(os.path.join(self.args.build_dir, "tests", test.name))
@@ -367,6 +386,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="builds at once (default: half of --jobs)")
+    parser.add_argument("--slots", help="folder of job slots shared with other runners")
     parser.add_argument("--tops", required=True, help="testbench tops to run, space separated")
     parser.add_argument("--builds", default="large small")
     parser.add_argument("--only", default="", help="run only tests whose name matches this regex")

@@ -6,7 +6,9 @@ kin), which the Makefile fills from the tool include.
 """
 
 import argparse
+import collections
 import concurrent.futures
+import fcntl
 import os
 import re
 import shlex
@@ -19,6 +21,7 @@ import time
 BUILDS = ("large", "small", "formal")
 STATUSES = ("req", "known")
 DEFAULT_TIMEOUT_S = 600
+SLOT_POLL_S = 0.5
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
 FAIL_LINES = (
@@ -66,6 +69,48 @@ class Test:
                 raise ValueError(f"unknown option {field!r}")
         if self.init_module:
             self.plusargs.append("+two_state")
+
+
+class Slots:
+    """Job slots, shared between runners through lock files in one folder.
+
+    A job holds the lock of one free file while it runs, and the kernel drops the
+    lock when the holder exits. Without a folder the slots are local to one runner.
+    """
+
+    def __init__(self, count, folder=None):
+        self.paths = []
+        self.local = threading.BoundedSemaphore(max(1, count))
+        if folder:
+            os.makedirs(folder, exist_ok=True)
+            self.paths = [os.path.join(folder, str(n)) for n in range(1, max(1, count) + 1)]
+
+    def take(self):
+        if not self.paths:
+            self.local.acquire()
+            return None
+        while True:
+            for path in self.paths:
+                handle = open(path, "a", encoding="utf-8")
+                try:
+                    fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                    return handle
+                except BlockingIOError:
+                    handle.close()
+            time.sleep(SLOT_POLL_S)
+
+    def give(self, handle):
+        if handle is None:
+            self.local.release()
+        else:
+            handle.close()
+
+    def run(self, function, *args):
+        handle = self.take()
+        try:
+            return function(*args)
+        finally:
+            self.give(handle)
 
 
 def read_list(path):
@@ -190,6 +235,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--only", default="", help="run only tests whose name matches this regex")
     parser.add_argument("--counts", help="write 'passed failed' here instead of the closing line")
+    parser.add_argument("--slots", help="folder of job slots shared with other runners")
     args = parser.parse_args()
 
     tests, errors = read_list(args.list)
@@ -199,12 +245,25 @@ def main():
         tests = [t for t in tests if re.search(args.only, t.name)]
     runs = [(t, "sim") for t in tests] + [(t, "vsim") for t in tests if t.verilator]
     print(f"Running {len(runs)} tests from {args.list} on {args.jobs} jobs", flush=True)
+    slots = Slots(args.jobs, args.slots)
 
     lock = threading.Lock()
+    waiting = collections.deque(runs)
+
+    def run_next():
+        # Pick the run once a slot is free, so the runs start in order
+        handle = slots.take()
+        try:
+            with lock:
+                test, flavor = waiting.popleft()
+            return run_one(test, flavor, args.build_dir)
+        finally:
+            slots.give(handle)
+
     passed = failed = 0
     known_failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, t, flavor, args.build_dir) for t, flavor in runs]
+        futures = [pool.submit(run_next) for _ in runs]
         for future in concurrent.futures.as_completed(futures):
             label, status, ok, reason, seconds, log_path = future.result()
             if status == "known":

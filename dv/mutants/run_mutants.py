@@ -13,7 +13,9 @@ import time
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 import mutant_table  # noqa: E402
+import run_tests  # noqa: E402
 
 COPIED = ("rtl", "dv", "formal")
 SEARCH_LINES = 50
@@ -197,6 +199,7 @@ def main():
     parser.add_argument("--passing", action="store_true",
                         help="run the units whose tests pass on the unchanged design (the default "
                              "when no unit or id is given)")
+    parser.add_argument("--slots", help="folder of job slots shared with other runners")
     parser.add_argument("--record", action="store_true",
                         help="write outcomes and moved line numbers back into the table")
     args = parser.parse_args()
@@ -251,8 +254,10 @@ def main():
         return name, outcome, detail, seconds
 
     jobs = max(1, args.jobs)
+    slots = run_tests.Slots(jobs, args.slots)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, outcome, detail, seconds in pool.map(run_baseline, [n for n in names if n not in missing]):
+        for name, outcome, detail, seconds in pool.map(lambda n: slots.run(run_baseline, n),
+                                                       [n for n in names if n not in missing]):
             ok = outcome == "survived"
             reason = detail if outcome == "killed" else f"{outcome}, {detail}"
             baseline[name] = ("passed" if ok else "failed", "" if ok else reason)
@@ -301,7 +306,7 @@ def main():
 
     print(f"Running {len(selected)} mutants on {jobs} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_mutant, r) for r in selected]
+        futures = [pool.submit(slots.run, run_mutant, r) for r in selected]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, detail, seconds, line = future.result()
             moved = f" (now line {line})" if line and line != int(row["line"]) else ""
