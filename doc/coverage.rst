@@ -7,7 +7,7 @@ Line and branch coverage of the RTL is measured in Verilator, which runs the sam
 Running it
 ==========
 
-Run ``make coverage``. It takes every test of ``dv/tests.list`` whose testbench and build are selected, builds each testbench configuration once with coverage on, runs its tests in parallel, merges their data and prints one line per design file and one per cover point. It fails when a selected test fails, when the RTL total is below either limit, when a cover point is not hit, or when a waiver no longer matches its line.
+Run ``make coverage``. It takes every test of ``dv/tests.list`` whose testbench and build are selected, builds each testbench configuration once with coverage on, runs its tests in parallel in list order, merges their data and prints one line per design file and one per cover point. It fails when a selected test fails, when the RTL total is below either limit, when a cover point is not hit, or when a waiver no longer matches its line.
 
 .. list-table::
    :header-rows: 1
@@ -37,6 +37,9 @@ Run ``make coverage``. It takes every test of ``dv/tests.list`` whose testbench 
    * - ``REPORT_ONLY``
      - off
      - Report on the data of the last run without running tests
+   * - ``JOB_SLOTS``
+     - none
+     - Folder of job slots shared with the other checks, which ``make ci`` sets
 
 The results are left in ``COVERAGE_DIR``: one folder per build under ``builds/``, one log and data file per test under ``tests/``, the merged data in ``merged.dat``, sources annotated by ``verilator_coverage`` under ``annotated/``, and every point that was not reached in ``holes.txt``. The tool commands are the ``COV_*`` variables of the tool include.
 
