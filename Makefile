@@ -72,7 +72,8 @@ test: export TCMS_VSIM_TEST_RUN = $(VSIM_TEST_RUN)
 test:
 	@mkdir -p $(BUILD)/tests
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build-dir $(BUILD)/tests --jobs $(JOBS) \
-	  $(if $(ONLY),--only '$(ONLY)') $(if $(TEST_COUNTS),--counts $(TEST_COUNTS))
+	  $(if $(ONLY),--only '$(ONLY)') $(if $(TEST_COUNTS),--counts $(TEST_COUNTS)) \
+	  $(if $(JOB_SLOTS),--slots $(JOB_SLOTS))
 
 elab:
 	@echo "Synthesis lint of $(CHECK_TOPS) in builds $(BUILDS)"
@@ -152,44 +153,59 @@ mutants:
 	@if [ ! -f $(MUTANT_RUNNER) ]; then \
 	  echo "mutants: $(MUTANT_RUNNER) does not exist yet, so no mutant ran" >&2; exit 1; \
 	fi
-	$(PYTHON) $(MUTANT_RUNNER) --build-dir $(BUILD)/mutants --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)')
+	$(PYTHON) $(MUTANT_RUNNER) --build-dir $(BUILD)/mutants --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)') \
+	  $(if $(JOB_SLOTS),--slots $(JOB_SLOTS))
 
-# Count every test, formal task and other check, and close with one summary line. The proofs run
-# in the background from the start, and the other checks share the remaining jobs with them.
-CI_JOBS := $(shell jobs=$$(( $(JOBS) - $(FORMAL_JOBS) )); [ $$jobs -ge 1 ] || jobs=1; echo $$jobs)
+# Run every check at once and close with one count of tests, formal tasks and other checks.
+# The tests, coverage and mutants share JOBS job slots, which are lock files in CI_DIR, and the
+# proofs hold FORMAL_JOBS of them until they end. Lint and the synthesis lint run one process
+# each, outside the slots.
+CI_DIR := $(BUILD)/ci
+CI_SLOTS := $(CI_DIR)/slots
+FORMAL_SLOTS := $(addprefix $(CI_SLOTS)/,$(shell seq 1 $(FORMAL_JOBS)))
 
 ci:
 	@start=$$(date +%s); passed=0; failed=0; \
-	check() { \
-	  echo "=== $$1"; \
-	  if $(MAKE) --no-print-directory $$1; then \
+	rm -rf $(CI_DIR); mkdir -p $(CI_SLOTS); \
+	background() { \
+	  name=$$1; shift; \
+	  $(MAKE) --no-print-directory "$$@" > $(CI_DIR)/$$name.log 2>&1 & \
+	  eval "$${name}_pid=$$!"; \
+	}; \
+	collect() { \
+	  echo "=== $$1, log in $(CI_DIR)/$$1.log"; \
+	  if wait $$2; then status=0; else status=1; fi; \
+	  cat $(CI_DIR)/$$1.log; \
+	  if [ $$status -eq 0 ]; then \
 	    echo "CHECK PASS $$1"; passed=$$((passed + 1)); \
 	  else \
 	    echo "CHECK FAIL $$1"; failed=$$((failed + 1)); \
 	  fi; \
 	}; \
-	check lint; \
-	echo "=== formal, started in the background, log in $(BUILD)/ci_formal.log"; \
-	rm -f $(BUILD)/formal_counts $(BUILD)/ci_formal.log; mkdir -p $(BUILD); \
-	$(MAKE) --no-print-directory formal FORMAL_COUNTS=$(BUILD)/formal_counts \
-	  > $(BUILD)/ci_formal.log 2>&1 & formal_pid=$$!; \
+	echo "=== formal, coverage, mutants, lint and elab, started in the background with logs in $(CI_DIR)"; \
+	$(foreach slot,$(FORMAL_SLOTS),flock $(slot)) $(MAKE) --no-print-directory formal \
+	  FORMAL_COUNTS=$(CI_DIR)/formal_counts > $(CI_DIR)/formal.log 2>&1 & formal_pid=$$!; \
+	background coverage coverage JOB_SLOTS=$(CI_SLOTS); \
+	background mutants mutants JOB_SLOTS=$(CI_SLOTS); \
+	background lint lint; \
+	background elab elab; \
 	echo "=== test"; \
-	rm -f $(BUILD)/test_counts; \
-	if $(MAKE) --no-print-directory test JOBS=$(CI_JOBS) TEST_COUNTS=$(BUILD)/test_counts; then test_status=0; else test_status=1; fi; \
-	if [ -f $(BUILD)/test_counts ]; then read tests_passed tests_failed < $(BUILD)/test_counts; \
+	if $(MAKE) --no-print-directory test JOB_SLOTS=$(CI_SLOTS) TEST_COUNTS=$(CI_DIR)/test_counts; \
+	then test_status=0; else test_status=1; fi; \
+	if [ -f $(CI_DIR)/test_counts ]; then read tests_passed tests_failed < $(CI_DIR)/test_counts; \
 	else tests_passed=0; tests_failed=0; fi; \
 	if [ $$test_status -ne 0 ] && [ $$tests_failed -eq 0 ]; then \
 	  echo "CHECK FAIL test runner"; tests_failed=1; \
 	fi; \
 	passed=$$((passed + tests_passed)); failed=$$((failed + tests_failed)); \
-	check elab; \
-	check "coverage JOBS=$(CI_JOBS)"; \
-	if [ -f $(MUTANT_RUNNER) ]; then check "mutants JOBS=$(CI_JOBS)"; \
-	else echo "CHECK SKIP mutants: there is no mutant table yet"; fi; \
+	collect lint $$lint_pid; \
+	collect elab $$elab_pid; \
+	collect coverage $$coverage_pid; \
+	collect mutants $$mutants_pid; \
 	echo "=== formal, waiting for the proofs"; \
 	if wait $$formal_pid; then formal_status=0; else formal_status=1; fi; \
-	cat $(BUILD)/ci_formal.log; \
-	if [ -f $(BUILD)/formal_counts ]; then read formal_passed formal_failed < $(BUILD)/formal_counts; \
+	cat $(CI_DIR)/formal.log; \
+	if [ -f $(CI_DIR)/formal_counts ]; then read formal_passed formal_failed < $(CI_DIR)/formal_counts; \
 	else formal_passed=0; formal_failed=0; fi; \
 	if [ $$formal_status -ne 0 ] && [ $$formal_failed -eq 0 ]; then \
 	  echo "CHECK FAIL formal runner"; formal_failed=1; \

@@ -10,7 +10,7 @@ Running the proofs
 
 You run the proofs with ``make formal``, which the top-level Makefile provides by including ``formal/formal.mk``. The target runs the tasks of ``formal/tcms_core.sby`` that are listed in ``FORMAL_TASKS``, three at a time (``FORMAL_JOBS``), and writes one work folder per task to ``build/formal/tcms_core_<task>``. It prints one line per task and a count, and it fails if any task fails, is undecided, times out or leaves no status. Every task stops at its own timeout (1,800 s), and the whole run at ``FORMAL_LIMIT`` (3,600 s). You select tasks with ``FORMAL_TASKS`` (for example ``make formal FORMAL_TASKS=order``).
 
-``make ci`` starts ``make formal`` in the background after lint, runs the tests, elaboration, coverage and mutants on the remaining jobs (``JOBS`` minus ``FORMAL_JOBS``), and then waits for the proofs. Every task counts as one check in the closing ``N passed, N failed`` line, and the log is left in ``build/ci_formal.log``.
+``make ci`` starts ``make formal`` first, beside coverage, mutants, the tests and the other checks. They share ``JOBS`` job slots, and the proofs hold ``FORMAL_JOBS`` of them until they end. Every task counts as one check in the closing ``N passed, N failed`` line, and the log is left in ``build/ci/formal.log``.
 
 ``make formal-deep`` runs the deeper tasks of ``FORMAL_DEEP_TASKS``, which take too long for ``make ci``. Each stops at 7,200 s.
 
