@@ -7,7 +7,7 @@ Line and branch coverage of the RTL is measured in Verilator, which runs the sam
 Running it
 ==========
 
-Run ``make coverage``. It takes every test of ``dv/tests.list`` whose testbench and build are selected, builds each testbench configuration once with coverage on, runs its tests in parallel in list order, merges their data and prints one line per design file and one per cover point. It fails when a selected test fails, when the RTL total is below either limit, when a cover point is not hit, or when a waiver no longer matches its line.
+Run ``make coverage``. It takes every test of ``dv/tests.list`` whose testbench and build are selected, builds each testbench configuration once with coverage on, runs its tests in parallel in list order, merges their data and prints one line per design file and one per cover point. Each run may take three times the wall-clock limit of its test-list line, because a run with coverage is slower than the simulator's run and shares the machine with the other checks of ``make ci``. It fails when a selected test fails or passes that limit, when the RTL total is below either limit, when a cover point is not hit, or when a waiver no longer matches its line.
 
 .. list-table::
    :header-rows: 1

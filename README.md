@@ -39,7 +39,7 @@ The behaviour at the ports and registers is specified in `doc/interface.rst`. Th
 | `make coverage` | Line, branch and cover-point coverage of the same tests in Verilator |
 | `make formal` | SymbiYosys proofs of the update core at the formal build's size |
 | `make mutants` | The mutant table of deliberate test bugs, for the units whose tests pass |
-| `make ci` | lint, test, elab, coverage, mutants and formal (in the background), closing with one `N passed, N failed` line |
+| `make ci` | lint, test, elab, coverage, mutants and formal side by side on shared job slots, closing with one `N passed, N failed` line |
 | `make synth` | Synthesis of the full large build for ASAP7 at 2.5 ns, slow corner |
 | `make pnr` | Layout and equivalence of the large build's units, and the gate-level simulation (`make gatesim`) |
 | `make gatesim` | Synthesis of the small build and its netlist run from unknown state: one top-level test and a reset check |
