@@ -125,6 +125,8 @@ These are the open points as of this version, each with its reason.
 - The key FIFO holds exactly the 32 keys that the large build's pipeline can hold. The bound is derived in the design guide and checked by assertions in every test, not proved.
 - Hash rows 2 and 3 (CRC-32K and CRC-32Q in the reflected form of the specification) are checked only against the project's own implementations, because no standard check values exist for those forms. Rows 0 and 1 are checked against zlib and the standard CRC-32C check value.
 - The top-level testbench ends a swap at its drain's last write response and does not follow the marker through the reporter, which the ports do not show. It also takes the first cycle with `s_axis_tready_o` low after a request as the marker's cycle, so the tests that check that cycle keep the queues from filling around it.
+- A write that clears `REPORTS` or `FOLDS` in the cycle in which a report is queued or a fold is made is not checked, because that cycle is not visible at the ports. The 32-bit wrap of the RC counters is checked in the register unit test only, by forcing the counter near its limit.
+- The interface does not give the cycle in which `STATUS.ACTIVE_COPY` changes after a marker, or what a change of `CTRL.TICK_EN` within the three cycles between a tick edge and its request does. The tests avoid both.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`. `make coverage` builds and runs the rest in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
 - `make ci` runs for about an hour on 8 cores, against the half hour aimed at. In the last run the test step took 13 minutes and coverage over 30, while the formal proofs ran beside them in about 10. That run was stopped during coverage, so its closing count was not seen.
