@@ -324,7 +324,7 @@ Reports leave in acceptance order of the updates that made them. They are never 
 Registers
 =========
 
-The APB4 slave is 32 bits wide with 12 address bits. It completes every transfer with no wait state. ``pready_o`` is high from the second cycle after reset, so a transfer whose setup phase falls in the first cycle completes normally. An access to an address that is not in the table completes with ``pslverr_o`` high, reads 0 and changes nothing. A write to a read-only register and a read of ``CMD`` complete without error and change nothing. Address bits ``[1:0]`` are ignored. ``prdata_o`` is 0 in every cycle that is not the access phase of a read, so read data does not toggle during writes and idle cycles.
+The APB4 slave is 32 bits wide with 12 address bits. It completes every transfer with no wait state. ``pready_o`` is high from the second cycle after reset, so a transfer whose setup phase falls in the first cycle completes normally. An access to an address that is not in the table completes with ``pslverr_o`` high, reads 0 and changes nothing. A write to a read-only register and a read of ``CMD`` complete without error and change nothing, and a read of ``CMD`` returns 0. Bits that the table does not define read 0 and ignore writes. ``pslverr_o`` is high only in the access phase of a transfer to an unmapped address. Address bits ``[1:0]`` are ignored. ``prdata_o`` is 0 in every cycle that is not the access phase of a read, so read data does not toggle during writes and idle cycles.
 
 .. list-table::
    :header-rows: 1

@@ -2,6 +2,8 @@
 
 Titania-CMS is a flow-telemetry sketch for the egress side of a data-center switch port. It counts packets or bytes per 128-bit flow key in a count-min sketch with conservative update, reports heavy hitters once per epoch, and swaps between two copies of its counters without stopping the traffic, so the finished epoch can be written to memory and cleared while the next one counts. It is written in SystemVerilog for one 400 MHz clock and targets ASAP7.
 
+This is version 1.0. Every figure below was measured on it by the make target named beside it.
+
 ```
  s_axis (per lane) ─► intake ─► hash ─► scoreboard ─► bank controller ─► update engine ─┐
    key, weight        mask,     CRC-32    issue queue,   2 copies x banks    min, add,     │
@@ -73,16 +75,16 @@ Each figure is printed by the test named, which fails when its limit is missed. 
 | Large drain, cycles at 200 ns response latency | at most 20,000 | 16,467 | `top_drain_cycles` |
 | Input stall per swap, cycles | at most 2 | 1 | `top_swap_stall` |
 
-Synthesis of the large build by `make synth` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout), before and after the clock gates and the new queue storage:
+Synthesis of the large build by `make synth` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout). The first column is the last version without clock gates, kept to show what the gates and the new queue storage changed:
 
-| Figure | Previous version | This version |
+| Figure | Without clock gates | Version 1.0 |
 |---|---|---|
-| Cells | 308,214 | 272,028 |
+| Cells | 308,214 | 272,353 |
 | Register-file tiles | 512 | 518 |
-| Flip-flops | 48,609 | 38,703 |
+| Flip-flops | 48,609 | 38,704 |
 | Clock gates | none | 482 |
-| Area | 183,813 um² | 179,903 um² |
-| Setup timing at 2.5 ns | met | met, worst slack 1,011 ps (APB read data) with the synthesis estimate of wires, clock tree and port buffers, and a period of 1,093 ps by that estimate, set by the A–B loop |
+| Area | 183,813 um² | 179,801 um² |
+| Setup timing at 2.5 ns | met | met, worst slack 1,011 ps (APB read data) with the synthesis estimate of wires, clock tree and port buffers, and a period of 1,090 ps by that estimate, set by the path from stage A to stage B of the update engine |
 
 Layout by `make pnr` (synthesis, then placement and routing under the stock OpenROAD flow scripts for the ASAP7 platform, at 2.5 ns with the WC and BC corners, from one configuration `syn/config.mk` and one constraints file `syn/constraints.sdc`). The large build, about 272,000 cells with 518 tiles, is past what one layout run takes, so its units are laid out one at a time at the large build's widths: the update engine with its A–B loop of two slots and four rows, the scoreboard's match and issue stages, and one bank with its eight tiles placed as macros. Every routed netlist is proved equal to its RTL. Slack is the worst value in ps, and no unit has a negative total.
 
@@ -97,7 +99,7 @@ The tile write mask of each RAM wrapper, which the netlist as written drives fro
 
 ## Verification
 
-One transaction-level reference model (`dv/model`), written from the specification, predicts counters, estimates, reports, drained images and register counters. The IEEE row of the hash is checked against zlib's `crc32` through DPI-C. The block-level testbench (`dv/top`) drives both lanes with random gaps, an APB master, an AXI4 memory with random latency, backpressure and injected SLVERR, and a report sink with backpressure, and checks every drained image, report and estimate bit for bit, the count-min bounds and the error bound e^-d. Besides directed tests, it runs a random stress test that mixes traffic, report backpressure, drain errors, register traffic, swaps from every source and resets of one to eight cycles. The update core has its own testbench (`dv/core`), which also runs the concurrent versions of the formal properties, and the hash, drain, reporter, update engine and the shared FIFOs, skid buffer and RAM wrappers have unit tests. Tests start from a random register state with assertions on.
+One transaction-level reference model (`dv/model`), written from the specification, predicts counters, estimates, reports, drained images and register counters. The IEEE row of the hash is checked against zlib's `crc32` through DPI-C. The block-level testbench (`dv/top`) drives both lanes with random gaps, an APB master, an AXI4 memory with random latency, backpressure and injected SLVERR, and a report sink with backpressure, and checks every drained image, report and estimate bit for bit, the count-min bounds and the error bound e^-d. Besides directed tests, it runs a random stress test that mixes traffic, report backpressure, drain errors, register traffic, swaps from every source and resets of one to eight cycles. The memory model can also answer with any response code, make every address or beat wait, and hold `AWREADY` until a burst's data is offered, which AXI4 allows. The update core has its own testbench (`dv/core`), which also runs the concurrent versions of the formal properties, and the hash, drain, reporter, update engine, registers, epoch manager and the shared FIFOs, skid buffer and RAM wrappers have unit tests. Tests start from a random register state with assertions on.
 
 | Check | Result | Command |
 |---|---|---|
@@ -108,7 +110,7 @@ One transaction-level reference model (`dv/model`), written from the specificati
 | Mutants (30 deliberate one-line faults, `doc/mutants.rst`) | 29 killed, 1 proved equivalent, none survived | `make mutants` |
 | SymbiYosys proofs of the update core at the formal build's size (two lanes, two rows of eight 8-bit counters, `doc/formal.rst`): results equal the sequential model (free input, depth 12; two updates and one marker, depth 18), nothing lost or doubled across swaps (free input, depth 16), progress (free input, depth 34), RAM and queue bounds (unbounded), 13 cover points | all pass, 383 s on three jobs | `make formal` |
 | Deeper proofs: swap to depth 17 and two updates to depth 22 | both pass | `make formal-deep` |
-| Gate-level run of the small build's netlist from unknown state (`top_smoke_small`, and a check that every control output is known after reset, on the netlist and on the RTL) | test passes, every control output known after reset on the netlist and on the RTL | `make gatesim` |
+| Gate-level run of the small build's netlist from unknown state at zero delay (`top_smoke_small`, `top_apb_regs_small` and `top_rep_report_backpressure_small`, and a check that every control output is known after reset, on the netlist and on the RTL) | all three tests pass, every control output known after reset on the netlist and on the RTL | `make gatesim` |
 | Murphi models of the pipeline and the epoch handshake (`doc/model_check.rst`) | all four pass | `make model` |
 
 ## Known issues
@@ -117,16 +119,13 @@ These are the open points as of this version, each with its reason.
 
 - The layouts of `make pnr` cover the update engine, the scoreboard's match and issue stages and one bank, not the whole block, and no chip-level layout of the large build exists. The router's own DRC is the only design-rule check; no KLayout DRC or LVS was run. Power figures use default switching activity, so the saving of the clock gates is not measured.
 - The bank's tile placement needed four layout runs. The rule it now follows (tile pin edges clear of the M4 grid lines and each tile pair on the M5 strap pitch) was worked out from those runs, not from the rule deck, and may need revisiting if the tile or the floorplan changes.
-- The gate-level run (`make gatesim`) uses the small build with zero delay, and only `top_smoke_small` runs on its netlist under the target.
+- The gate-level run (`make gatesim`) uses the small build at zero delay, so it checks no timing. Its netlist runs three top-level tests (`top_smoke_small`, `top_apb_regs_small` and `top_rep_report_backpressure_small`). No drain with an error response and no reset under traffic runs on the netlist, and the large build's netlist is not simulated.
 - The proof that results equal the sequential model with free input reaches depth 12, against the aim of about 20. Step 12 did not finish in two attempts (34 minutes with 32-bit counters, 12 minutes with the formal build's 8-bit counters), so its window holds folds and a fold chain but no forwarded result. Forwarding from C, H1 and H2, the pair-word wait and a marker between read and write are proved only with two updates and one marker (`order_pairs`, depth 18, and depth 22 in `make formal-deep`). A victim forward from H2 and counter saturation fall inside no proof of `make ci`, and the deep cover run (`cover_deep`) stopped at step 17 with 14 of its 15 points reached. The large and small builds are covered by the same properties in simulation only.
 - Every gated register keeps its own enable, and each gate's enable covers the enables of the registers that it clocks, which the formal model of the gate relies on. No automatic check enforces that rule; every group was checked by reading.
 - The key FIFO holds exactly the 32 keys that the large build's pipeline can hold. The bound is derived in the design guide and checked by assertions in every test, not proved.
 - Hash rows 2 and 3 (CRC-32K and CRC-32Q in the reflected form of the specification) are checked only against the project's own implementations, because no standard check values exist for those forms. Rows 0 and 1 are checked against zlib and the standard CRC-32C check value.
-- The registers and the epoch manager have no unit tests of their own. They are tested through the top-level tests only, among them `top_cfg_split_apply`, `top_timer_period`, `top_swap_held`, `top_irq_rules`, the `top_rep_*` tests and the stress test.
-- The timer is not run at the upper limit of `PERIOD` (20,000,000 cycles). `top_timer_period` only checks that no timer swap comes within 250,000 cycles at that setting.
 - The top-level testbench ends a swap at its drain's last write response and does not follow the marker through the reporter, which the ports do not show. It also takes the first cycle with `s_axis_tready_o` low after a request as the marker's cycle, so the tests that check that cycle keep the queues from filling around it.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
-- The drain always sends a burst's data after its address. The other order, which the interface also allows, is therefore never exercised, and the test plan has no cover point for it.
 - Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`. `make coverage` builds and runs the rest in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
 - `make ci` runs for about an hour on 8 cores, against the half hour aimed at. In the last run the test step took 13 minutes and coverage over 30, while the formal proofs ran beside them in about 10. That run was stopped during coverage, so its closing count was not seen.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
