@@ -25,6 +25,9 @@ import run_tests  # noqa: E402
 LINE_LIMIT = 90.0
 BRANCH_LIMIT = 90.0
 BUILD_TIMEOUT_S = 3600
+# Coverage runs are slower than the simulator's and share the machine with the other checks of
+# make ci, so each gets three times the wall-clock limit of its test-list line.
+RUN_TIMEOUT_SCALE = 3
 COVER_FILE = "dv/cover/tcms_cover_points.sv"
 # The cover points include the register map of the top-level testbench
 COVER_INCLUDE = "+incdir+dv/top"
@@ -160,7 +163,7 @@ class Runner:
         cmd = run_tests.fill(template("TCMS_COV_RUN"),
                              **fields_of(group, seed=str(test.seed), data=data,
                                          plusargs=" ".join(shorter_plusargs(test))))
-        code, seconds = run_logged(cmd, log_path, test.timeout)
+        code, seconds = run_logged(cmd, log_path, RUN_TIMEOUT_SCALE * test.timeout)
         passed, reason = run_tests.judge(log_path, code)
         if passed and not os.path.exists(data):
             passed, reason = False, "no coverage data written"
