@@ -2910,401 +2910,74 @@ module tb_tcms_top;
   // process per test instead of a single process that holds every test.
   bit test_go = 1'b0;
   bit test_end = 1'b0;
+  bit test_taken = 1'b0;
 
-  initial begin
-    wait (test_go);
-    if (test_name == "hash") begin
-      test_end = 1'b1;
-    end
+`define TCMS_TEST_PROCESS(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_taken = 1'b1; \
+      CALL; \
+      test_end = 1'b1; \
+    end \
   end
 
-  initial begin
-    wait (test_go);
-    if (test_name == "smoke") begin
-      test_smoke();
-      test_end = 1'b1;
-    end
-  end
+  `TCMS_TEST_PROCESS("hash", begin end)
+  `TCMS_TEST_PROCESS("smoke", test_smoke())
+  `TCMS_TEST_PROCESS("same_keys", test_same_keys())
+  `TCMS_TEST_PROCESS("gaps_backpressure", test_gaps_backpressure())
+  `TCMS_TEST_PROCESS("partial_collision", test_partial_collision())
+  `TCMS_TEST_PROCESS("swap_in_flight", test_swap_in_flight())
+  `TCMS_TEST_PROCESS("saturation", test_saturation())
+  `TCMS_TEST_PROCESS("slverr_reset", test_slverr_reset())
+  `TCMS_TEST_PROCESS("reset_traffic", test_reset_traffic())
+  `TCMS_TEST_PROCESS("cfg_marker", test_cfg_marker())
+  `TCMS_TEST_PROCESS("swap_sources", test_swap_sources())
+  `TCMS_TEST_PROCESS("filter_full", test_filter_full())
+  `TCMS_TEST_PROCESS("weight_zero", test_weight_zero())
+  `TCMS_TEST_PROCESS("cfg_split_apply", test_cfg_split_apply())
+  `TCMS_TEST_PROCESS("timer_period", test_timer_period())
+  `TCMS_TEST_PROCESS("swap_held", test_swap_held())
+  `TCMS_TEST_PROCESS("irq_rules", test_irq_rules())
+  `TCMS_TEST_PROCESS("apb_regs", test_apb_regs())
+  `TCMS_TEST_PROCESS("irq", test_irq())
+  `TCMS_TEST_PROCESS("throughput_uniform", run_throughput(1'b0))
+  `TCMS_TEST_PROCESS("throughput_zipf", run_throughput(1'b1))
+  `TCMS_TEST_PROCESS("idle", test_idle())
+  `TCMS_TEST_PROCESS("drain_cycles", test_drain_cycles())
+  `TCMS_TEST_PROCESS("swap_stall", test_swap_stall())
+  `TCMS_TEST_PROCESS("random_mix", test_random_mix())
+  `TCMS_TEST_PROCESS("stress", test_stress())
+  `TCMS_TEST_PROCESS("rep_threshold_exact", test_rep_threshold_exact())
+  `TCMS_TEST_PROCESS("rep_threshold_limits", test_rep_threshold_limits())
+  `TCMS_TEST_PROCESS("rep_filter_boundary", test_rep_filter_boundary())
+  `TCMS_TEST_PROCESS("rep_apply_rules", test_rep_apply_rules())
+  `TCMS_TEST_PROCESS("rep_apply_rearm", test_rep_apply_rearm())
+  `TCMS_TEST_PROCESS("rep_apply_weight_zero", test_rep_apply_weight_zero())
+  `TCMS_TEST_PROCESS("rep_apply_held", test_rep_apply_held())
+  `TCMS_TEST_PROCESS("rep_apply_rearm_clear", test_rep_apply_rearm_clear())
+  `TCMS_TEST_PROCESS("rep_merge_interrupt", test_rep_merge_interrupt())
+  `TCMS_TEST_PROCESS("rep_evict_race", test_rep_evict_race())
+  `TCMS_TEST_PROCESS("rep_held_race", test_rep_held_race())
+  `TCMS_TEST_PROCESS("rep_tuple_alias", test_rep_tuple_alias())
+  `TCMS_TEST_PROCESS("rep_apply_drain_end", test_rep_apply_drain_end())
+  `TCMS_TEST_PROCESS("rep_marker_same_key", test_rep_marker_same_key())
+  `TCMS_TEST_PROCESS("rep_random", test_rep_random())
+  `TCMS_TEST_PROCESS("rep_marker_wait_merge", test_rep_marker_wait_merge())
+  `TCMS_TEST_PROCESS("rep_apply_offered", test_rep_apply_offered())
+  `TCMS_TEST_PROCESS("rep_apply_reports_held", test_rep_apply_reports_held())
+  `TCMS_TEST_PROCESS("rep_mask_words", test_rep_mask_words())
+  `TCMS_TEST_PROCESS("rep_seed_rows", test_rep_seed_rows())
+  `TCMS_TEST_PROCESS("rep_swap_busy_reports", test_rep_swap_busy_reports())
+  `TCMS_TEST_PROCESS("rep_report_backpressure", test_rep_report_backpressure())
+  `TCMS_TEST_PROCESS("rep_folds_status", test_rep_folds_status())
 
-  initial begin
-    wait (test_go);
-    if (test_name == "same_keys") begin
-      test_same_keys();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "gaps_backpressure") begin
-      test_gaps_backpressure();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "partial_collision") begin
-      test_partial_collision();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "swap_in_flight") begin
-      test_swap_in_flight();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "saturation") begin
-      test_saturation();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "slverr_reset") begin
-      test_slverr_reset();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "reset_traffic") begin
-      test_reset_traffic();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "cfg_marker") begin
-      test_cfg_marker();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "swap_sources") begin
-      test_swap_sources();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "filter_full") begin
-      test_filter_full();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "weight_zero") begin
-      test_weight_zero();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "cfg_split_apply") begin
-      test_cfg_split_apply();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "timer_period") begin
-      test_timer_period();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "swap_held") begin
-      test_swap_held();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "irq_rules") begin
-      test_irq_rules();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "apb_regs") begin
-      test_apb_regs();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "irq") begin
-      test_irq();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "throughput_uniform") begin
-      run_throughput(1'b0);
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "throughput_zipf") begin
-      run_throughput(1'b1);
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "idle") begin
-      test_idle();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "drain_cycles") begin
-      test_drain_cycles();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "swap_stall") begin
-      test_swap_stall();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "random_mix") begin
-      test_random_mix();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "stress") begin
-      test_stress();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_threshold_exact") begin
-      test_rep_threshold_exact();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_threshold_limits") begin
-      test_rep_threshold_limits();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_filter_boundary") begin
-      test_rep_filter_boundary();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_apply_rules") begin
-      test_rep_apply_rules();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_apply_rearm") begin
-      test_rep_apply_rearm();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_apply_weight_zero") begin
-      test_rep_apply_weight_zero();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_apply_held") begin
-      test_rep_apply_held();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_apply_rearm_clear") begin
-      test_rep_apply_rearm_clear();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_merge_interrupt") begin
-      test_rep_merge_interrupt();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_evict_race") begin
-      test_rep_evict_race();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_held_race") begin
-      test_rep_held_race();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_tuple_alias") begin
-      test_rep_tuple_alias();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_apply_drain_end") begin
-      test_rep_apply_drain_end();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_marker_same_key") begin
-      test_rep_marker_same_key();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_random") begin
-      test_rep_random();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_marker_wait_merge") begin
-      test_rep_marker_wait_merge();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_apply_offered") begin
-      test_rep_apply_offered();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_apply_reports_held") begin
-      test_rep_apply_reports_held();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_mask_words") begin
-      test_rep_mask_words();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_seed_rows") begin
-      test_rep_seed_rows();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_swap_busy_reports") begin
-      test_rep_swap_busy_reports();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_report_backpressure") begin
-      test_rep_report_backpressure();
-      test_end = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test_name == "rep_folds_status") begin
-      test_rep_folds_status();
-      test_end = 1'b1;
-    end
-  end
+`undef TCMS_TEST_PROCESS
 
   initial begin
     wait (test_go);
     if (resets_test(test_name)) begin
+      test_taken = 1'b1;
       test_resets(test_name);
       test_end = 1'b1;
     end
@@ -3313,6 +2986,7 @@ module tb_tcms_top;
   initial begin
     wait (test_go);
     if (test_name.substr(0, 5) == "rules_") begin
+      test_taken = 1'b1;
       test_rules(test_name);
       test_end = 1'b1;
     end
@@ -3321,6 +2995,7 @@ module tb_tcms_top;
   initial begin
     wait (test_go);
     if (test_name.substr(0, 6) == "review_") begin
+      test_taken = 1'b1;
       test_review(test_name);
       test_end = 1'b1;
     end
@@ -3328,20 +3003,8 @@ module tb_tcms_top;
 
   initial begin
     wait (test_go);
-    if (!resets_test(test_name) && test_name.substr(0, 5) != "rules_" &&
-        test_name.substr(0, 6) != "review_" && !(test_name inside {
-          "hash", "smoke", "same_keys", "gaps_backpressure", "partial_collision", "swap_in_flight",
-          "saturation", "slverr_reset", "reset_traffic", "cfg_marker", "swap_sources",
-          "filter_full", "weight_zero", "cfg_split_apply", "timer_period", "swap_held", "irq_rules",
-          "apb_regs", "irq", "throughput_uniform", "throughput_zipf", "idle", "drain_cycles",
-          "swap_stall", "random_mix", "stress", "rep_threshold_exact", "rep_threshold_limits",
-          "rep_filter_boundary", "rep_apply_rules", "rep_apply_rearm", "rep_apply_weight_zero",
-          "rep_apply_held", "rep_apply_rearm_clear", "rep_merge_interrupt", "rep_evict_race",
-          "rep_held_race", "rep_tuple_alias", "rep_apply_drain_end", "rep_marker_same_key",
-          "rep_random", "rep_marker_wait_merge", "rep_apply_offered", "rep_apply_reports_held",
-          "rep_mask_words", "rep_seed_rows", "rep_swap_busy_reports", "rep_report_backpressure",
-          "rep_folds_status"
-        })) begin
+    #1ps;
+    if (!test_taken) begin
       fail($sformatf("unknown test %s", test_name));
       test_end = 1'b1;
     end
