@@ -7,44 +7,15 @@ module tb_tcms_regs;
   localparam int unsigned EventWidth = SlotWidth + 1;
   localparam int unsigned MaxCycles = 400000;
   localparam int unsigned ProgressCycles = 20000;
-  localparam int unsigned IntBits = 5;
   localparam int unsigned NumCounters = 7;
   localparam int unsigned IndexBits = $clog2(RowCounters);
 
-  // Register map
-  localparam logic [11:0] RegId = 12'h000;
-  localparam logic [11:0] RegBuild = 12'h004;
-  localparam logic [11:0] RegCtrl = 12'h008;
-  localparam logic [11:0] RegCmd = 12'h00C;
-  localparam logic [11:0] RegStatus = 12'h010;
-  localparam logic [11:0] RegIntStatus = 12'h014;
-  localparam logic [11:0] RegIntEnable = 12'h018;
-  localparam logic [11:0] RegEpoch = 12'h01C;
-  localparam logic [11:0] RegPeriod = 12'h020;
-  localparam logic [11:0] RegThreshold = 12'h024;
-  localparam logic [11:0] RegMode = 12'h028;
-  localparam logic [11:0] RegKeyMask0 = 12'h030;
-  localparam logic [11:0] RegSeed0 = 12'h040;
-  localparam logic [11:0] RegDrainBaseLo = 12'h050;
-  localparam logic [11:0] RegDrainBaseHi = 12'h054;
-  localparam logic [11:0] RegDrainErrAddrLo = 12'h058;
-  localparam logic [11:0] RegDrainErrAddrHi = 12'h05C;
-  localparam logic [11:0] RegLastEpoch = 12'h060;
-  localparam logic [11:0] RegUpdates = 12'h080;
-  localparam logic [11:0] RegDrainErrors = 12'h098;
+  `include "tb_tcms_common.svh"
+  `include "tcms_reg_map.svh"
 
-  // Fixed values and fields
+  // Fixed values
   localparam logic [31:0] IdValue = 32'h5443_4D53;
   localparam logic [31:0] Version = 32'd1;
-  localparam logic [31:0] PeriodMin = 32'd40_000;
-  localparam logic [31:0] PeriodMax = 32'd20_000_000;
-  localparam int unsigned CmdSwap = 0;
-  localparam int unsigned CmdApply = 1;
-  localparam int unsigned IntDrainDone = 0;
-  localparam int unsigned IntDrainErr = 1;
-  localparam int unsigned IntFilterEvict = 2;
-  localparam int unsigned IntSwapHeld = 3;
-  localparam int unsigned IntSwap = 4;
 
   // Counter order, by address from UPDATES
   localparam int unsigned CountUpdates = 0;
@@ -91,8 +62,6 @@ module tb_tcms_regs;
     logic active_copy;
   } status_t;
 
-  logic                         clk;
-  logic                         rst_n;
   logic       [           11:0] paddr;
   logic                         psel;
   logic                         penable;
@@ -175,6 +144,8 @@ module tb_tcms_regs;
       .irq_o         (irq)
   );
 
+  tcms_tb_watchdog #(.Cycles(MaxCycles)) u_watchdog (.clk_i(clk));
+
   // Reference model of the registers, written from the register map
   logic        [ 2:0] model_ctrl;
   logic        [ 4:0] model_int_status;
@@ -204,7 +175,6 @@ module tb_tcms_regs;
   // Run state
   int unsigned        cycles;
   int unsigned        since_reset;
-  int unsigned        errors;
   int unsigned        transfers;
   int unsigned        hits          [string];
   logic        [31:0] seen_prdata;
@@ -216,9 +186,6 @@ module tb_tcms_regs;
   logic               release_pending;
   event               stepped;
   logic        [31:0] preset_value;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
 
   function automatic void fail(string text);
     $error("cycle %0d: %s", cycles, text);
@@ -1170,9 +1137,7 @@ module tb_tcms_regs;
 
   initial begin
     int unsigned length;
-    if (!$value$plusargs("cycles=%d", length)) begin
-      length = 60000;
-    end
+    length = cycles_per_mix(60000);
     $display("Register test: %0d lanes, %0d rows, %0d index bits", NumLanes, NumRows, IndexBits);
     cycles        = 0;
     errors        = 0;
@@ -1211,12 +1176,7 @@ module tb_tcms_regs;
     end
     check_reached();
     $display("%0d cycles, %0d transfers", cycles, transfers);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors == 0, $sformatf("%0d errors", errors));
   end
 
   task automatic check_reached();
@@ -1232,13 +1192,5 @@ module tb_tcms_regs;
       end
     end
   endtask
-
-  // Stop a hung run
-  initial begin
-    repeat (MaxCycles) @(posedge clk);
-    $error("watchdog: simulation did not finish");
-    $display("TEST FAILED: watchdog");
-    $finish;
-  end
 
 endmodule
