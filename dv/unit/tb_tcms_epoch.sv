@@ -5,9 +5,10 @@ module tb_tcms_epoch;
   import tcms_pkg::*;
 
   localparam int unsigned ProgressCycles = 1000000;
-  localparam logic [31:0] PeriodMin = 32'd40_000;
-  localparam logic [31:0] PeriodMax = 32'd20_000_000;
   localparam int unsigned ClearCycles = 130;
+
+  `include "tb_tcms_common.svh"
+  `include "tcms_reg_map.svh"
 
   // Inputs of one cycle
   typedef struct packed {
@@ -24,8 +25,6 @@ module tb_tcms_epoch;
     logic        marker_seen;
   } inputs_t;
 
-  logic        clk;
-  logic        rst_n;
   logic        enable;
   logic        timer_en;
   logic        tick_en;
@@ -116,15 +115,11 @@ module tb_tcms_epoch;
   longint unsigned    cycles;
   longint unsigned    last_take;
   longint unsigned    last_request_rise;
-  int unsigned        errors;
   int unsigned        markers;
   int unsigned        held_events;
   int unsigned        requests;
   int unsigned        hits             [string];
   longint unsigned    max_cycles;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
 
   function automatic void fail(string text);
     $error("cycle %0d: %s", cycles, text);
@@ -847,12 +842,7 @@ module tb_tcms_epoch;
     if (markers == 0) begin
       fail("no marker was taken");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors == 0, $sformatf("%0d errors", errors));
   end
 
   // Stop a hung run
