@@ -50,6 +50,8 @@ module tb_tcms_reporter;
       .busy_o         (busy)
   );
 
+  tcms_tb_watchdog #(.Cycles(MaxCycles)) u_watchdog (.clk_i(clk));
+
   // Core model: results appear a fixed number of cycles after issue
   result_t     core_stage           [CoreLatency];
   key_t        key_fifo             [          $];
