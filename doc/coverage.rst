@@ -43,7 +43,7 @@ Run ``make coverage``. It takes every test of ``dv/tests.list`` whose testbench 
 
 The results are left in ``COVERAGE_DIR``: one folder per build under ``builds/``, one log and data file per test under ``tests/``, the merged data in ``merged.dat``, sources annotated by ``verilator_coverage`` under ``annotated/``, and every point that was not reached in ``holes.txt``. The tool commands are the ``COV_*`` variables of the tool include.
 
-A test keeps its seed and plusargs from the list, except the long tests below, which run shorter so that the whole target stays within about ten minutes on eight cores. Their figures are still printed but are not the measured figures of the specification, which ``make test`` gives.
+A test keeps its seed and plusargs from the list, except the long tests below, which run shorter to save time. Their figures are still printed but are not the measured figures of the specification, which ``make test`` gives.
 
 .. list-table::
    :header-rows: 1
@@ -95,7 +95,7 @@ Each line of ``dv/coverage_waivers.txt`` leaves the points of one source line, o
 Results
 =======
 
-The figures below were measured by ``make coverage`` with the default settings on the RTL, testbenches and test list of this revision. The target selected 66 tests in 16 builds, all of which passed, and took 1,322 s of wall time with two jobs on a machine that other jobs shared.
+The figures below were measured by ``make coverage`` as ``make ci`` runs it, on the RTL, testbenches and test list of version 1.0. The target selected 177 tests in 24 builds (every test of the list except those of the formal build), all of which passed, and took 3,294 s of wall time on eight cores shared with the other checks of ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -121,16 +121,24 @@ The figures below were measured by ``make coverage`` with the default settings o
      - 5 of 5
      - 4 of 4
      - 0
+   * - ``tcms_fifo_ram.sv``
+     - 7 of 7
+     - 18 of 18
+     - 0
    * - ``tcms_ram_1r1w.sv``
-     - 9 of 9
+     - 11 of 11
      - 15 of 15
      - 1
+   * - ``tcms_ram_1r1w_wide.sv``
+     - 4 of 4
+     - 2 of 2
+     - 0
    * - ``tcms_intake.sv``
-     - 15 of 15
+     - 17 of 17
      - 12 of 12
      - 0
    * - ``tcms_hash.sv``
-     - 8 of 8
+     - 10 of 10
      - 5 of 5
      - 9
    * - ``tcms_sb_tags.sv``
@@ -158,7 +166,7 @@ The figures below were measured by ``make coverage`` with the default settings o
      - 22 of 22
      - 0
    * - ``tcms_update.sv``
-     - 30 of 30
+     - 32 of 32
      - 24 of 24
      - 0
    * - ``tcms_core.sv``
@@ -166,11 +174,11 @@ The figures below were measured by ``make coverage`` with the default settings o
      - 0 of 0
      - 0
    * - ``tcms_epoch.sv``
-     - 10 of 10
+     - 11 of 11
      - 20 of 20
      - 0
    * - ``tcms_drain.sv``
-     - 22 of 22
+     - 24 of 24
      - 26 of 26
      - 0
    * - ``tcms_reporter.sv``
@@ -182,10 +190,10 @@ The figures below were measured by ``make coverage`` with the default settings o
      - 24 of 24
      - 0
    * - RTL total
-     - 359 of 359 (100%)
-     - 309 of 310 (99.7%)
+     - 381 of 381 (100%)
+     - 329 of 330 (99.7%)
      - 15
 
-Both totals meet the 90% limits, all 55 cover points were hit, and the target passed. The one branch that was not reached is the ``if`` arm of ``next_entry`` in ``tcms_reporter.sv``. The filter does wrap, because the caller's test of the last entry is taken 1,706 times in this run, but Verilator counts no entry into this arm, which ends in an early ``return``, while it counts the function's last line on every call. The point is left in the figures as Verilator counts it.
+Both totals meet the 90% limits, all 56 cover points were hit, and the target passed. The one branch that was not reached is the ``if`` arm of ``next_entry`` in ``tcms_reporter.sv``. The filter does wrap, because the caller's test of the last entry is taken on every wrap, but Verilator counts no entry into this arm, which ends in an early ``return``, while it counts the function's last line on every call. The point is left in the figures as Verilator counts it.
 
 Neither figure includes the formal build, which is not a product. Code that only that build elaborates is not measured.
