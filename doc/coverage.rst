@@ -95,7 +95,7 @@ Each line of ``dv/coverage_waivers.txt`` leaves the points of one source line, o
 Results
 =======
 
-The figures below were measured by ``make coverage`` as ``make ci`` runs it, on the RTL, testbenches and test list of version 1.0. The target selected 177 tests in 24 builds (every test of the list except those of the formal build), all of which passed, and took 3,294 s of wall time on eight cores shared with the other checks of ``make ci``.
+The figures below were measured by ``make coverage`` as ``make ci`` runs it, on the RTL, testbenches and test list of version 1.0. The target selected 177 tests in 24 builds (every test of the list except those of the formal build), all of which passed, and took 3,230 s of wall time on eight cores shared with the other checks of ``make ci``.
 
 .. list-table::
    :header-rows: 1

@@ -108,7 +108,7 @@ One transaction-level reference model (`dv/model`), written from the specificati
 | Branch coverage of the RTL | 99.7% (329 of 330), 15 waived points with reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Test-plan cover points (`doc/test_plan.rst`) | all 56 hit | `make coverage` |
 | Mutants (30 deliberate one-line faults, `doc/mutants.rst`) | 29 killed, 1 proved equivalent, none survived | `make mutants` |
-| SymbiYosys proofs of the update core at the formal build's size (two lanes, two rows of eight 8-bit counters, `doc/formal.rst`): results equal the sequential model (free input, depth 12; two updates and one marker, depth 18), nothing lost or doubled across swaps (free input, depth 16), progress (free input, depth 34), RAM and queue bounds (unbounded), 13 cover points | all pass, 657 s on three job slots beside the other checks of `make ci` | `make formal` |
+| SymbiYosys proofs of the update core at the formal build's size (two lanes, two rows of eight 8-bit counters, `doc/formal.rst`): results equal the sequential model (free input, depth 12; two updates and one marker, depth 18), nothing lost or doubled across swaps (free input, depth 16), progress (free input, depth 34), RAM and queue bounds (unbounded), 13 cover points | all pass, 593 s on three job slots beside the other checks of `make ci` | `make formal` |
 | Deeper proofs: swap to depth 17 and two updates to depth 22 | both pass | `make formal-deep` |
 | Gate-level run of the small build's netlist from unknown state at zero delay (`top_smoke_small`, `top_apb_regs_small` and `top_rep_report_backpressure_small`, and a check that every control output is known after reset, on the netlist and on the RTL) | all three tests pass, every control output known after reset on the netlist and on the RTL | `make gatesim` |
 | Murphi models of the pipeline and the epoch handshake (`doc/model_check.rst`) | all four pass | `make model` |
@@ -129,5 +129,5 @@ These are the open points as of this version, each with its reason.
 - The interface does not give the cycle in which `STATUS.ACTIVE_COPY` changes after a marker, or what a change of `CTRL.TICK_EN` within the three cycles between a tick edge and its request does. The tests avoid both.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`. `make coverage` builds and runs the rest in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
-- `make ci` took 55 minutes (3,294 s) on 8 cores in its last full run, against the half hour aimed at. Its checks run side by side on shared job slots, and coverage sets the wall time: its two top-level builds share the cores with the test step for their first half hour, and the large build's five stress tests then run for about 11 minutes each.
+- `make ci` took 54 minutes (3,231 s) on 8 cores in its last full run, which ended `215 passed, 0 failed`,, against the half hour aimed at. Its checks run side by side on shared job slots, and coverage sets the wall time: its two top-level builds share the cores with the test step for their first half hour, and the large build's five stress tests then run for about 11 minutes each.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
