@@ -129,5 +129,5 @@ These are the open points as of this version, each with its reason.
 - The interface does not give the cycle in which `STATUS.ACTIVE_COPY` changes after a marker, or what a change of `CTRL.TICK_EN` within the three cycles between a tick edge and its request does. The tests avoid both.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`. `make coverage` builds and runs the rest in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
-- `make ci` took 54 minutes (3,231 s) on 8 cores in its last full run, which ended `215 passed, 0 failed`,, against the half hour aimed at. Its checks run side by side on shared job slots, and coverage sets the wall time: its two top-level builds share the cores with the test step for their first half hour, and the large build's five stress tests then run for about 11 minutes each.
+- `make ci` took 54 minutes (3,231 s) on 8 cores in its last full run, which ended `215 passed, 0 failed`, against the half hour aimed at. Its checks run side by side on shared job slots, and coverage sets the wall time: its two top-level builds share the cores with the test step for their first half hour, and the large build's five stress tests then run for about 11 minutes each.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
