@@ -139,19 +139,15 @@ class Runner:
             if group.ok:
                 with self.lock:
                     heapq.heappush(self.ready, (test.lineno, test.name, group, test))
-                self.pending.append(self.run_pool.submit(self.run_next))
+                self.pending.append(self.run_pool.submit(self.slots.run, self.start_next))
             else:
                 self.record(test, False, "build failed", 0.0, log_path, None)
 
-    def run_next(self):
+    def start_next(self):
         # Pick the test once a slot is free, so the earliest in the list goes first
-        handle = self.slots.take()
-        try:
-            with self.lock:
-                _, _, group, test = heapq.heappop(self.ready)
-            self.run_test(group, test)
-        finally:
-            self.slots.give(handle)
+        with self.lock:
+            _, _, group, test = heapq.heappop(self.ready)
+        self.run_test(group, test)
 
     def run_test(self, group, test):
         test_dir = os.path.abspath(os.path.join(self.args.build_dir, "tests", test.name))

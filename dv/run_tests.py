@@ -250,20 +250,16 @@ def main():
     lock = threading.Lock()
     waiting = collections.deque(runs)
 
-    def run_next():
+    def start_next():
         # Pick the run once a slot is free, so the runs start in order
-        handle = slots.take()
-        try:
-            with lock:
-                test, flavor = waiting.popleft()
-            return run_one(test, flavor, args.build_dir)
-        finally:
-            slots.give(handle)
+        with lock:
+            test, flavor = waiting.popleft()
+        return run_one(test, flavor, args.build_dir)
 
     passed = failed = 0
     known_failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_next) for _ in runs]
+        futures = [pool.submit(slots.run, start_next) for _ in runs]
         for future in concurrent.futures.as_completed(futures):
             label, status, ok, reason, seconds, log_path = future.result()
             if status == "known":
