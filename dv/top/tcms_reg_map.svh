@@ -52,3 +52,14 @@
   // Timer period range
   localparam int unsigned PeriodMin = 40000;
   localparam int unsigned PeriodMax = 20000000;
+
+  // Value that PERIOD stores for a write, clamped to its range
+  function automatic logic [31:0] clamp_period(logic [31:0] value);
+    if (value < PeriodMin) begin
+      return PeriodMin;
+    end
+    if (value > PeriodMax) begin
+      return PeriodMax;
+    end
+    return value;
+  endfunction

@@ -27,16 +27,6 @@ package tcms_top_tb_pkg;
     return word >= RegUpdates && word <= RegDrainErrors;
   endfunction
 
-  function automatic int unsigned clamp_period(logic [31:0] value);
-    if (value < PeriodMin) begin
-      return PeriodMin;
-    end
-    if (value > PeriodMax) begin
-      return PeriodMax;
-    end
-    return value;
-  endfunction
-
   // Messages and the error count. Class methods are called, not copied into
   // every caller, which keeps the Verilator build of the testbench small.
   class tb_log;

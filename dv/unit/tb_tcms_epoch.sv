@@ -118,21 +118,9 @@ module tb_tcms_epoch;
   int unsigned        markers;
   int unsigned        held_events;
   int unsigned        requests;
-  int unsigned        hits             [string];
   longint unsigned    max_cycles;
 
-  function automatic void fail(string text);
-    $error("cycle %0d: %s", cycles, text);
-    errors++;
-  endfunction
-
-  function automatic void hit(string name);
-    if (hits.exists(name)) begin
-      hits[name]++;
-    end else begin
-      hits[name] = 1;
-    end
-  endfunction
+  `include "tb_tcms_cases.svh"
 
   task automatic model_reset();
     model_count          = '0;
@@ -833,10 +821,7 @@ module tb_tcms_epoch;
       default: fail($sformatf("unknown test %s", test));
     endcase
 
-    $display("Cases reached:");
-    foreach (hits[name]) begin
-      $display("  %s: %0d", name, hits[name]);
-    end
+    report_hits("Cases reached");
     $display("%0d cycles, %0d requests, %0d markers, %0d held events", cycles, requests, markers,
              held_events);
     if (markers == 0) begin

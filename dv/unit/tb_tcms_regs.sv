@@ -176,7 +176,6 @@ module tb_tcms_regs;
   int unsigned        cycles;
   int unsigned        since_reset;
   int unsigned        transfers;
-  int unsigned        hits          [string];
   logic        [31:0] seen_prdata;
   logic               seen_pslverr;
   logic               epoch_pending;
@@ -187,18 +186,7 @@ module tb_tcms_regs;
   event               stepped;
   logic        [31:0] preset_value;
 
-  function automatic void fail(string text);
-    $error("cycle %0d: %s", cycles, text);
-    errors++;
-  endfunction
-
-  function automatic void hit(string name);
-    if (hits.exists(name)) begin
-      hits[name]++;
-    end else begin
-      hits[name] = 1;
-    end
-  endfunction
+  `include "tb_tcms_cases.svh"
 
   function automatic apb_t idle_bus();
     apb_t bus;
@@ -260,16 +248,6 @@ module tb_tcms_regs;
     model_load_next     = 1'b0;
     model_swap_next     = 1'b0;
   endtask
-
-  function automatic logic [31:0] clamp_period(logic [31:0] value);
-    if (value < PeriodMin) begin
-      return PeriodMin;
-    end
-    if (value > PeriodMax) begin
-      return PeriodMax;
-    end
-    return value;
-  endfunction
 
   // Read value of a word address, and whether it is mapped
   function automatic logic [32:0] expected_read(logic [11:0] addr);
@@ -1170,10 +1148,7 @@ module tb_tcms_regs;
     random_phase(length / 2);
 
     // Corners that the run must have reached
-    $display("Corners reached:");
-    foreach (hits[name]) begin
-      $display("  %s: %0d", name, hits[name]);
-    end
+    report_hits("Corners reached");
     check_reached();
     $display("%0d cycles, %0d transfers", cycles, transfers);
     finish_test(errors == 0, $sformatf("%0d errors", errors));
