@@ -503,7 +503,7 @@ Control and status
      - 0
      - CPU bubbles
 
-Counters marked RC are 32 bits, wrap around, and are cleared by a write of any value. Each event is counted no later than ``L`` cycles after the acceptance of the request, or the entry of the CPU op, that caused it. ``irq_o`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. ``INT_STATUS.REQ_ERROR`` is set no later than the cycle of the error response, and ``INT_STATUS.APPLY_REFUSED`` and ``INT_STATUS.CMD_REFUSED`` from the cycle after the refused access.
+Counters marked RC are 32 bits, wrap around, and are cleared by a write of any value. An event is counted by the cycle after the response of the request that caused it, or by the cycle in which ``STATUS.BUSY`` falls for a CPU op, so a read whose access cycle is ``L + 2`` or more cycles after the last acceptance, with ``STATUS.BUSY`` at 0, includes every event. ``REQUESTS`` counts a request from the cycle after its acceptance. ``irq_o`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. ``INT_STATUS.REQ_ERROR`` reads 1 from the cycle after the error response, and ``INT_STATUS.APPLY_REFUSED`` and ``INT_STATUS.CMD_REFUSED`` from the cycle after the refused access.
 
 Program registers
 -----------------
