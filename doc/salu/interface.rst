@@ -360,7 +360,7 @@ You can read, write or read-and-clear one 64-bit word of the array, or fill a ra
      - FILL
      - Words ``CPU_ADDR`` to ``CPU_ADDR + FILL_COUNT - 1`` become ``{CPU_WDATA_HI, CPU_WDATA_LO}``, one op per word in ascending order
 
-A command takes ``CPU_ADDR``, ``FILL_COUNT`` and ``CPU_WDATA_*`` in its access cycle, so later writes to these registers affect only later commands. CPU addresses are word addresses and ignore the programs. ``CMD.OP`` of 0 does nothing. A READ, WRITE, READ_CLEAR or FILL is refused, with ``pslverr_o`` high in its access phase, when ``STATUS.READY`` is 0, when ``STATUS.BUSY`` is 1, when ``CPU_ADDR`` is not below the number of words, or for FILL when ``FILL_COUNT`` is 0 or ``CPU_ADDR + FILL_COUNT`` is above the number of words. ``CMD.OP`` of 6 or 7 is refused too. A refused command sets ``INT_STATUS.CMD_REFUSED`` and changes nothing else.
+A command takes ``CPU_ADDR``, ``FILL_COUNT``, ``CPU_WDATA_*`` and ``CPU_WAIT`` in its access cycle, so later writes to these registers affect only later commands. CPU addresses are word addresses and ignore the programs. ``CMD.OP`` of 0 does nothing. A READ, WRITE, READ_CLEAR or FILL is refused, with ``pslverr_o`` high in its access phase, when ``STATUS.READY`` is 0, when ``STATUS.BUSY`` is 1, when ``CPU_ADDR`` is not below the number of words, or for FILL when ``FILL_COUNT`` is 0 or ``CPU_ADDR + FILL_COUNT`` is above the number of words. ``CMD.OP`` of 6 or 7 is refused too. A refused command sets ``INT_STATUS.CMD_REFUSED`` and changes nothing else.
 
 Timing and bubbles
 ------------------
@@ -370,7 +370,7 @@ Let ``a`` be the access cycle of an accepted command. ``STATUS.BUSY`` reads 1 fr
 * A word pending from cycle ``p`` enters the pipeline in cycle ``c + 1``, where ``c`` is the first cycle from ``p`` on in which no request is accepted.
 * If a request is accepted in every cycle from ``p`` to ``p + CPU_WAIT - 1`` (for ``CPU_WAIT`` of 0, always), ``req_ready_o`` is low in cycle ``p + CPU_WAIT``. This is a CPU bubble. It counts in ``BUBBLES``.
 
-A word therefore enters no later than cycle ``p + CPU_WAIT + 1``. Cycles in which ``req_ready_o`` is low for another reason, or ``req_valid_i`` is low, let a word enter without a bubble. When the last word of a command has entered in cycle ``e``, the read data of a READ or READ_CLEAR is in ``CPU_RDATA_*``, ``STATUS.BUSY`` reads 0 and ``INT_STATUS.CPU_DONE`` is set, all from cycle ``e + 5``. A one-word command under full load thus completes within ``CPU_WAIT + 7`` cycles of its access cycle, inside the specification's bound of ``CPU_WAIT + L + 4``.
+A word therefore enters no later than cycle ``p + CPU_WAIT + 1``. Cycles in which ``req_ready_o`` is low for another reason, or ``req_valid_i`` is low, let a word enter without a bubble. When the last word of a command has entered in cycle ``e``, the read data of a READ or READ_CLEAR is in ``CPU_RDATA_*``, ``STATUS.BUSY`` reads 0 and ``INT_STATUS.CPU_DONE`` is set, all from cycle ``e + 5``. For a W1C write to ``INT_STATUS``, the completion event is in cycle ``e + 4``, so a write in cycle ``e + 5`` clears the bit. A one-word command under full load thus completes within ``CPU_WAIT + 7`` cycles of its access cycle, inside the specification's bound of ``CPU_WAIT + L + 4``.
 
 Memory reads and writes
 =======================
@@ -508,7 +508,7 @@ Counters marked RC are 32 bits, wrap around, and are cleared by a write of any v
 Program registers
 -----------------
 
-The staging registers are read-write, reset to 0 and read back what you wrote. The active fields of program ``n`` can be read at ``0x100 + 0x40 * n`` plus the same offsets, read-only, for every program of the build. Addresses of programs that the build does not have are unmapped.
+The staging registers are read-write, reset to 0 and read back what you wrote. The active fields of program ``n`` are read-only copies at ``0x100 + 0x40 * n + (offset - 0x080)``, in the same order as the staging registers, for every program of the build. Addresses of programs that the build does not have are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -568,7 +568,7 @@ Where requests meet
      - The request uses the new fields
    * - A CPU command while ``STATUS.BUSY`` is 1
      - Refused
-   * - A write to ``CPU_ADDR``, ``FILL_COUNT`` or ``CPU_WDATA_*`` while ``STATUS.BUSY`` is 1
+   * - A write to ``CPU_ADDR``, ``FILL_COUNT``, ``CPU_WDATA_*`` or ``CPU_WAIT`` while ``STATUS.BUSY`` is 1
      - Affects only later commands
    * - A write to an RC counter in a cycle in which it would increment
      - The counter reads 0 afterwards

@@ -11,3 +11,7 @@ lint_off -rule DECLFILENAME -file "*rtl/tcms_cfg_pkg_*.sv"
 // The packages hold constants for every unit and build, and no one build
 // uses all of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/tcms_*pkg*.sv"
+
+// The stateful stage follows the same two rules for its packages
+lint_off -rule DECLFILENAME -file "*rtl/salu/tcms_salu_cfg_pkg_*.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/salu/tcms_salu_*pkg*.sv"
