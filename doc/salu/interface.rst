@@ -368,7 +368,7 @@ Timing and bubbles
 Let ``a`` be the access cycle of an accepted command. ``STATUS.BUSY`` reads 1 from cycle ``a + 1``. Each word of the command is one op. The first word is pending from cycle ``p = a + 1``, and each later word of a fill is pending from the cycle in which the word before it enters the pipeline.
 
 * A word pending from cycle ``p`` enters the pipeline in cycle ``c + 1``, where ``c`` is the first cycle from ``p`` on in which no request is accepted.
-* If a request is accepted in every cycle from ``p`` to ``p + CPU_WAIT - 1`` (for ``CPU_WAIT`` of 0, always), ``req_ready_o`` is low in cycle ``p + CPU_WAIT``. This is a CPU bubble. It counts in ``BUBBLES``.
+* If a request is accepted in every cycle from ``p`` to ``p + CPU_WAIT - 1`` (for ``CPU_WAIT`` of 0, always), ``req_ready_o`` is low in cycle ``p + CPU_WAIT``. This is a CPU bubble. It counts in ``BUBBLES``, also when ``req_ready_o`` is low in that cycle for another reason as well.
 
 A word therefore enters no later than cycle ``p + CPU_WAIT + 1``. Cycles in which ``req_ready_o`` is low for another reason, or ``req_valid_i`` is low, let a word enter without a bubble. When the last word of a command has entered in cycle ``e``, the read data of a READ or READ_CLEAR is in ``CPU_RDATA_*``, ``STATUS.BUSY`` reads 0 and ``INT_STATUS.CPU_DONE`` is set, all from cycle ``e + 5``. For a W1C write to ``INT_STATUS``, the completion event is in cycle ``e + 4``, so a write in cycle ``e + 5`` clears the bit. A one-word command under full load thus completes within ``CPU_WAIT + 7`` cycles of its access cycle, inside the specification's bound of ``CPU_WAIT + L + 4``.
 
