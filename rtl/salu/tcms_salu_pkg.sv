@@ -265,4 +265,29 @@ package tcms_salu_pkg;
     endcase
   endfunction
 
+  // Hazard to execute
+
+  // Source of the candidate word in M. At most one is set, and none when the
+  // op needs no candidate word (a write, a fill word, an error, or a request
+  // whose field and base word both come from the op in W).
+  typedef struct packed {
+    logic ram;      // read made in R
+    logic history;  // source at distance 3, now in H
+    logic write;    // source at distance 2, now in W
+    logic execute;  // known-word source at distance 1, now in X
+  } candidate_sel_t;
+
+  // Forward selects, set in R and used in M and X
+  typedef struct packed {
+    candidate_sel_t candidate;
+    logic           base_from_w;   // source on the same word at distance 1
+    logic           field_from_w;  // request on the same field at distance 1
+  } forward_t;
+
+  // Op in M with its forward selects
+  typedef struct packed {
+    op_t      op;
+    forward_t forward;
+  } hazard_op_t;
+
 endpackage
