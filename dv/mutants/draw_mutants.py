@@ -47,7 +47,6 @@ SIZED = re.compile(r"(\d+)\s*'\s*([sS]?)([bBoOdDhH])\s*([0-9a-fA-F_xXzZ?]+)")
 
 # An index the operator changes must stay inside its range in the large build
 CHECKED_OPERATORS = ("bit index i to i+1",)
-LEGALITY_TOP = "tcms_top"
 
 
 class ParseError(Exception):
@@ -643,8 +642,8 @@ OPERATORS = (
 )
 
 
-def elaborates(root, rel, number, text):
-    """Tell whether the large build still elaborates with one line replaced."""
+def elaborates(root, block, rel, number, text):
+    """Tell whether the block's large build still elaborates with one line replaced."""
     with tempfile.TemporaryDirectory() as folder:
         shutil.copytree(os.path.join(root, "rtl"), os.path.join(folder, "rtl"))
         path = os.path.join(folder, rel)
@@ -653,8 +652,8 @@ def elaborates(root, rel, number, text):
         lines[number - 1] = text
         with open(path, "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
-        result = subprocess.run(["slang", "--quiet", "-f", "rtl/tcms_large.f", "-f",
-                                 "rtl/sim_models.f", "--top", LEGALITY_TOP], cwd=folder,
+        result = subprocess.run(["slang", "--quiet", "-f", block["file_list"], "-f",
+                                 "rtl/sim_models.f", "--top", block["top"]], cwd=folder,
                                 capture_output=True, text=True)
     return result.returncode == 0
 
@@ -675,10 +674,10 @@ def pick_fault(line, legal=None):
     return None
 
 
-def candidates(root):
+def candidates(root, block):
     """Return (unit, file, line) for every candidate line, in unit and file order."""
     found = []
-    for unit, rel in mutant_table.unit_files(root):
+    for unit, rel in mutant_table.unit_files(root, block["units"]):
         for line in Scanner(os.path.join(root, rel)).scan():
             found.append((unit, rel, line))
     return found
@@ -701,26 +700,32 @@ def shuffled(keys, seed):
 
 
 def next_number(rows):
-    numbers = [int(r["id"][1:]) for r in rows if re.match(r"^m\d+$", r["id"])]
+    numbers = [int(r["id"][1:]) for r in rows if re.match(r"^[a-z]\d+$", r["id"])]
     return max(numbers, default=0) + 1
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=".", help="repository folder")
-    parser.add_argument("--table", default=mutant_table.TABLE)
-    parser.add_argument("--removed", default=mutant_table.REMOVED)
-    parser.add_argument("--seed", default=mutant_table.SEED, help="random source of shuf")
+    parser.add_argument("--block", default="sketch", choices=sorted(mutant_table.BLOCKS),
+                        help="block whose units are drawn")
+    parser.add_argument("--table", help="mutant table (default the block's)")
+    parser.add_argument("--removed", help="removed rows (default the block's)")
+    parser.add_argument("--seed", help="random source of shuf (default the block's)")
     parser.add_argument("--add", action="store_true",
                         help="move rows that did not build or whose line is gone to the removed "
                              "list, then add rows until each class has its share")
     parser.add_argument("--candidates", action="store_true",
                         help="print every candidate line with its class and first operator")
     args = parser.parse_args()
+    block = mutant_table.BLOCKS[args.block]
+    args.table = args.table or block["table"]
+    args.removed = args.removed or block["removed"]
+    args.seed = args.seed or block["seed"]
 
     # Collect the candidate lines
     try:
-        found = candidates(args.root)
+        found = candidates(args.root, block)
     except ParseError as err:
         raise SystemExit(f"draw: {err}")
     print(f"Found {len(found)} candidate lines in {len({rel for _, rel, _ in found})} files: "
@@ -760,14 +765,14 @@ def main():
             unit, rel, line = pool[key]
             if (rel, line.text.strip()) in taken:
                 continue
-            fault = pick_fault(line, lambda text: elaborates(args.root, rel, line.number, text))
+            fault = pick_fault(line, lambda text: elaborates(args.root, block, rel, line.number, text))
             if not fault:
                 redrawn += 1
                 print(f"Redrawn {klass} {key}: no operator applies to {line.text.strip()!r}")
                 continue
             operator, new_text = fault
             added.append({
-                "id": f"m{number:02d}",
+                "id": f"{block['prefix']}{number:02d}",
                 "unit": unit,
                 "file": rel,
                 "line": str(line.number),

@@ -38,13 +38,48 @@ UNITS = (
     ("regs", ("rtl/tcms_regs.sv",), "top_apb_regs"),
 )
 
-UNIT_NAMES = tuple(name for name, _, _ in UNITS)
+# Units of the stateful stage, whose mutants stand in a table of their own
+SALU_UNITS = (
+    ("salu_decode", ("rtl/salu/tcms_salu_decode.sv",), "salu_random_dense_small_1"),
+    ("salu_hazard", ("rtl/salu/tcms_salu_hazard.sv",), "salu_target_reads_writes_small"),
+    ("salu_execute", ("rtl/salu/tcms_salu_execute.sv",), "salu_random_dense_small_1"),
+    ("salu_alu", ("rtl/salu/tcms_salu_alu.sv", "rtl/salu/tcms_salu_result.sv"), "salu_alu_small"),
+    ("salu_array", ("rtl/salu/tcms_salu_array.sv",), "salu_random_dense_small_1"),
+    ("salu_access", ("rtl/salu/tcms_salu_access.sv",), "salu_bubbles_small"),
+    ("salu_regs", ("rtl/salu/tcms_salu_regs.sv",), "salu_registers_small"),
+    ("salu_top", ("rtl/salu/tcms_salu_top.sv",), "salu_random_dense_small_1"),
+)
+
+# Each block draws from its own units into its own table with its own random
+# source, and a drawn line must still elaborate in the block's large build
+BLOCKS = {
+    "sketch": {
+        "units": UNITS,
+        "table": TABLE,
+        "removed": REMOVED,
+        "seed": SEED,
+        "prefix": "m",
+        "file_list": "rtl/tcms_large.f",
+        "top": "tcms_top",
+    },
+    "salu": {
+        "units": SALU_UNITS,
+        "table": "dv/salu/mutants.tsv",
+        "removed": "dv/salu/mutants_removed.tsv",
+        "seed": "dv/salu/mutants_seed.bin",
+        "prefix": "s",
+        "file_list": "rtl/tcms_salu_large.f",
+        "top": "tcms_salu_top",
+    },
+}
+
+UNIT_NAMES = tuple(name for name, _, _ in UNITS + SALU_UNITS)
 
 
-def unit_files(root="."):
+def unit_files(root=".", units=UNITS):
     """Return (unit, file) pairs of every existing unit file, packages left out."""
     pairs = []
-    for unit, patterns, _ in UNITS:
+    for unit, patterns, _ in units:
         seen = set()
         for pattern in patterns:
             for path in sorted(glob.glob(os.path.join(root, pattern))):
@@ -57,7 +92,7 @@ def unit_files(root="."):
 
 
 def unit_test(unit):
-    for name, _, test in UNITS:
+    for name, _, test in UNITS + SALU_UNITS:
         if name == unit:
             return test
     raise KeyError(unit)
