@@ -1,0 +1,7 @@
+// Stateful stage top-level testbench
++incdir+dv/salu/top
+dv/salu/model/tcms_salu_ref_alu_pkg.sv
+dv/salu/model/tcms_salu_ref_pkg.sv
+dv/salu/top/tcms_salu_enable_probe.sv
+dv/common/tcms_tb_watchdog.sv
+dv/salu/top/tb_tcms_salu_top.sv
