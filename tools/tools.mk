@@ -30,7 +30,7 @@ VSIM_TEST_RUN = {dir}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {pl
 # Synthesis
 SYNTH ?= gatesyn
 SYNTH_SCRIPT := tools/synth.tcl
-SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2)
+SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(3)
 
 # Synthesis lint: refuses latches, loops, and undriven or multiply driven nets
 MACRO_MODELS := rtl/model/fakeregfile_128x64.sv
