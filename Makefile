@@ -22,7 +22,7 @@ include tools/tools.mk
 include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: help lint test elab model synth pnr pnr-unit mutants ci versions clean
+.PHONY: help lint test elab model synth synth-salu pnr pnr-unit mutants ci versions clean
 
 help:
 	@echo "Targets:"
@@ -31,6 +31,7 @@ help:
 	@echo "  elab      synthesis lint of every build"
 	@echo "  model     run the protocol models"
 	@echo "  synth     synthesize the full-size design"
+	@echo "  synth-salu  synthesize the stateful stage's large build"
 	@echo "  pnr       lay out and prove each unit of PNR_UNITS ($(PNR_UNITS)), then run gatesim"
 	@echo "  gatesim   run the small build's netlist: three top-level tests and the reset check"
 	@echo "  mutants   run the mutant table"
@@ -105,6 +106,15 @@ synth:
 	fi
 	@mkdir -p $(BUILD)/synth
 	$(call SYNTH_RUN,large,$(abspath $(BUILD))/synth) 2>&1 | tee $(BUILD)/synth/synth_large.log
+
+# Synthesis of the stateful stage's large build
+synth-salu:
+	@if [ ! -f $(SYNTH_SCRIPT) ]; then \
+	  echo "synth-salu: the synthesis script $(SYNTH_SCRIPT) does not exist yet, so nothing was synthesized" >&2; \
+	  exit 1; \
+	fi
+	@mkdir -p $(BUILD)/synth
+	$(call SYNTH_RUN,salu_large,$(abspath $(BUILD))/synth,tcms_salu_top) 2>&1 | tee $(BUILD)/synth/synth_salu_large.log
 
 # Lay out each unit alone at the large build's widths, because the whole
 # block is past the cell count that one layout run takes, then run the
