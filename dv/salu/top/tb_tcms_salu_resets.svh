@@ -267,6 +267,12 @@
       if (refused == late) fail("command at the end of the one before not decided as expected");
       cpu_wait_idle();
     end
+    // Bits other than OP do not matter to a CPU command
+    apb_write(RegCpuAddr, 77);
+    apb_write_status(RegCmd, 32'hFFFF_FF72, refused);
+    cpu_wait_idle();
+    apb_write_status(RegCmd, 32'h8000_0034, refused);
+    cpu_wait_idle();
     for (int unsigned code = 6; code < 8; code++) apb_write_status(RegCmd, code, refused);
     apb_write_status(RegCmd, 0, refused);
     apb_read(RegIntStatus, value);

@@ -291,6 +291,30 @@
     finish_checks();
   endtask
 
+  // Programs of one width on overlapping regions, alternating on the same
+  // entries at distances 1 to 3
+  task automatic test_overlap();
+    for (int unsigned width = 0; width <= 4; width++) begin
+      int unsigned entries_log2 = ref_entries_log2(3'(width));
+      note($sformatf("overlapping programs, width %0d bits", ref_entry_bits(3'(width))));
+      for (int unsigned p = 0; p < 4; p++) begin
+        load_program(p, prog_random(3'(width), 200 + p % 2, entries_log2 + 2));
+      end
+      for (int unsigned distance = 1; distance <= 3; distance++) begin
+        for (int unsigned k = 0; k < 60; k++) begin
+          int unsigned p = $urandom_range(3);
+          int unsigned word = $urandom_range(2) + (p % 2 == 0 ? 1 : 0);
+          if (k != 0) repeat (distance - 1) req_queue.push_back(idle_item());
+          send(p, field_index(3'(width), word, $urandom_range((1 << entries_log2) - 1) & 3),
+               $urandom_range(1) ? $urandom : $urandom_range(3), $urandom);
+        end
+        check_counters($sformatf(" (distance %0d)", distance));
+      end
+    end
+    finish_checks();
+  endtask
+
+  `TCMS_SALU_TEST("salu_overlap", test_overlap())
   `TCMS_SALU_TEST("salu_fields", test_fields())
   `TCMS_SALU_TEST("salu_dependences", test_dependences())
   `TCMS_SALU_TEST("salu_apply_traffic", test_apply_traffic())
