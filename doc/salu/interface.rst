@@ -35,7 +35,7 @@ A build is selected by the file list that you compile.
      - 9
      - 2
 
-The request index width is log2 of the words plus 6, so a region of 1-bit entries can cover the whole array. The formal build exists for proofs. It keeps the pipeline, the latency and the field rules of the other builds, and in it a request or ``CMD.APPLY`` that names program 2 to 7 behaves as for a disabled program.
+The request index width is log2 of the words plus 6, so a region of 1-bit entries can cover the whole array. The formal build exists for proofs. It keeps the pipeline, the latency and the field rules of the other builds, and in it a request that names program 2 to 7 behaves as for a disabled program, and a ``CMD.APPLY`` that names one is refused.
 
 Ports
 =====
