@@ -64,6 +64,7 @@ module tcms_salu_access
   // Read data
   logic       rdata_load;
   word_t      rdata_q;
+  logic       data_load;
   logic       gate_en;
   logic       gated_clk;
 
@@ -169,7 +170,8 @@ module tcms_salu_access
 
   // Hold the write data and the read data on a gated clock
   assign rdata_load = cpu_done_i.valid && (cpu_done_i.kind inside {KIND_READ, KIND_READ_CLEAR});
-  assign gate_en = start || rdata_load;
+  assign data_load = start && (cmd_i.op inside {CMD_WRITE, CMD_FILL});
+  assign gate_en = data_load || rdata_load;
 
   tcms_clock_gate u_gate (
       .clk_i    (clk_i),
@@ -182,7 +184,7 @@ module tcms_salu_access
       .T(word_t)
   ) u_data (
       .clk_i(gated_clk),
-      .en_i (start),
+      .en_i (data_load),
       .d_i  (cmd_i.data),
       .q_o  (data_q)
   );
