@@ -166,7 +166,8 @@ module tcms_salu_regs
   logic                          prog_mapped;
   prog_t                         prog_read;
 
-  // Configuration on a clock that runs only for writes
+  // Configuration on a clock that runs only for its own writes
+  logic                          config_write;
   logic                          config_en;
   logic                          config_clk;
   prog_t                         stage_q;
@@ -287,10 +288,12 @@ module tcms_salu_regs
     cmd_o.count = (cmd_op == CMD_FILL) ? fill_count_q : fill_count_t'(1);
   end
 
-  // Write configuration on a clock that runs for writes. Every gated clock
-  // here also runs in reset, so that a reset held low from power-up with no
-  // falling edge still clears these flops at a clock edge.
-  assign config_en = write || !rst_ni;
+  // Open the configuration clock only for writes to its registers. Every
+  // gated clock here also runs in reset, so that a reset held low from
+  // power-up with no falling edge still clears these flops at a clock edge.
+  assign config_write = stage_write || (write && index inside {RegIntEnable, RegCpuWait,
+      RegCpuAddr, RegFillCount, RegCpuWdataLo, RegCpuWdataHi});
+  assign config_en = config_write || !rst_ni;
 
   tcms_clock_gate u_config_gate (
       .clk_i    (clk_i),
@@ -308,7 +311,7 @@ module tcms_salu_regs
       fill_count_q <= '0;
       wdata_lo_q   <= '0;
       wdata_hi_q   <= '0;
-    end else if (write) begin
+    end else if (config_write) begin
       unique case (index)
         RegIntEnable:  int_enable_q <= pwdata_i[IntWidth-1:0];
         RegCpuWait:    cpu_wait_q <= pwdata_i[CpuWaitWidth-1:0];
@@ -420,6 +423,7 @@ module tcms_salu_regs
   `TCMS_ASSERT(CmdInArray_A,
                cmd_o.valid |-> count_sum_t'(cmd_o.addr) + count_sum_t'(cmd_o.count) <= WordCount)
   `TCMS_ASSERT(DoneNotBusy_A, done_i |-> !busy_i)
+  `TCMS_ASSERT(ConfigGateOnWrite_A, config_en |-> config_write)
   `TCMS_ASSERT(ClearWins_A, count_clear[CountRequests] |=> count_q[CountRequests] == '0)
   `TCMS_ASSERT_KNOWN(IrqKnown_A, irq_o)
   `TCMS_ASSERT_KNOWN(StageKnown_A, stage_o)
