@@ -1,4 +1,4 @@
-  // Directed tests of runs on one word, CPU edges, clear races, APPLY windows and resets
+// Directed tests of runs on one word, CPU edges, clear races, APPLY windows and resets
 
   // Index of field f of word w of a program's region
   function automatic longint unsigned review_index(bit [2:0] width, int unsigned word,
