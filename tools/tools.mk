@@ -12,7 +12,10 @@ LINT_SLANG = $(SLANG) --quiet -Werror -f $(1) -f rtl/sim_models.f --top $(2)
 # Simulator. The test runner fills the fields in braces for each test.
 SIM ?= poppy
 ZLIB_LIB := $(basename $(shell $(CC) -print-file-name=libz.so))
-SIM_TEST = $(SIM) sim --timescale 1ns/1ps -f {design} -f {models} -f {tb} --top {top} --seed {seed} {params} {init} {c} {plusargs}
+# Each test holds one job slot, so it runs on one simulation and one build thread. With the
+# simulator's default threads a short top-level test took 31 s of core time against 14 s.
+SIM_THREADS ?= --threads 1 --build-threads 1
+SIM_TEST = $(SIM) sim --timescale 1ns/1ps $(SIM_THREADS) -f {design} -f {models} -f {tb} --top {top} --seed {seed} {params} {init} {c} {plusargs}
 SIM_TEST_PARAM = -G{name}={value}
 SIM_TEST_INIT = --two-state=random:{seed} --two-state-module {module}
 SIM_TEST_C = {file} -sv_lib $(ZLIB_LIB)
