@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the tests of dv/tests.list in parallel and report each as it ends.
+"""Run the tests of one or more test lists in parallel and report each as it ends.
 
 The simulator commands come from the environment (TCMS_SIM_TEST and its
 kin), which the Makefile fills from the tool include.
@@ -18,10 +18,11 @@ import sys
 import threading
 import time
 
-BUILDS = ("large", "small", "formal")
+BUILDS = ("large", "small", "formal", "salu_large", "salu_small", "salu_formal")
 STATUSES = ("req", "known")
 DEFAULT_TIMEOUT_S = 600
 SLOT_POLL_S = 0.5
+WAIT_POLL_S = 0.2
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
 FAIL_LINES = (
@@ -32,10 +33,11 @@ FAIL_LINES = (
 
 
 class Test:
-    def __init__(self, lineno, fields):
+    def __init__(self, lineno, fields, list_path="dv/tests.list"):
         if len(fields) < 6:
             raise ValueError("needs name, build, top, file list, seed and status")
         self.lineno = lineno
+        self.list_path = list_path
         self.name, self.build, self.top, self.tb_list, seed, self.status = fields[:6]
         if self.build not in BUILDS:
             raise ValueError(f"unknown build {self.build!r}")
@@ -113,22 +115,33 @@ class Slots:
             self.give(handle)
 
 
-def read_list(path):
+def read_list(paths):
+    """Read one test list or several; names must be unique across all of them."""
+    if isinstance(paths, str):
+        paths = [paths]
     tests = []
     errors = []
-    with open(path, encoding="utf-8") as handle:
-        for lineno, line in enumerate(handle, 1):
-            text = line.split("#", 1)[0].strip()
-            if not text:
-                continue
-            try:
-                tests.append(Test(lineno, text.split()))
-            except ValueError as err:
-                errors.append(f"{path}:{lineno}: {err}")
+    for path in paths:
+        if not os.path.exists(path):
+            errors.append(f"{path}: there is no such test list")
+            continue
+        with open(path, encoding="utf-8") as handle:
+            for lineno, line in enumerate(handle, 1):
+                text = line.split("#", 1)[0].strip()
+                if not text:
+                    continue
+                try:
+                    tests.append(Test(lineno, text.split(), path))
+                except ValueError as err:
+                    errors.append(f"{path}:{lineno}: {err}")
     names = [t.name for t in tests]
     for name in sorted({n for n in names if names.count(n) > 1}):
-        errors.append(f"{path}: test name {name} appears more than once")
+        errors.append(f"{', '.join(paths)}: test name {name} appears more than once")
     return tests, errors
+
+
+def core_seconds(usage):
+    return usage.ru_utime + usage.ru_stime
 
 
 def template(name):
@@ -180,18 +193,32 @@ def commands(test, flavor, test_dir):
             fill(template("TCMS_VSIM_TEST_RUN"), **fields)]
 
 
-def run_command(cmd, log, deadline):
-    """Run one command into the log; return its exit code or None on time-out."""
+def run_command(cmd, log, deadline, usage=None, cwd=None):
+    """Run one command into the log; return its exit code or None on time-out.
+
+    The core time (user and system) of the command and its children is added
+    to usage[0] when a list is given.
+    """
     log.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
     log.flush()
-    proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT,
+    proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=cwd,
                             stdin=subprocess.DEVNULL, start_new_session=True)
-    try:
-        return proc.wait(timeout=max(1.0, deadline - time.monotonic()))
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.wait()
-        return None
+    code = None
+    while True:
+        # Reap the process here rather than in Popen, to read its resource use
+        pid, status, rusage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if time.monotonic() >= deadline:
+            os.killpg(proc.pid, signal.SIGKILL)
+            _, _, rusage = os.wait4(proc.pid, 0)
+            break
+        time.sleep(WAIT_POLL_S)
+    proc.returncode = code if code is not None else -signal.SIGKILL
+    if usage is not None:
+        usage[0] += core_seconds(rusage)
+    return code
 
 
 def judge(log_path, code):
@@ -218,33 +245,45 @@ def run_one(test, flavor, build_dir):
     log_path = os.path.join(test_dir, "sim.log")
     start = time.monotonic()
     deadline = start + test.timeout
+    usage = [0.0]
     with open(log_path, "w", encoding="utf-8") as log:
         code = 0
         for cmd in commands(test, flavor, os.path.abspath(test_dir)):
-            code = run_command(cmd, log, deadline)
+            code = run_command(cmd, log, deadline, usage)
             if code != 0:
                 break
     passed, reason = judge(log_path, code)
-    return label, test.status, passed, reason, time.monotonic() - start, log_path
+    return label, test.status, passed, reason, time.monotonic() - start, usage[0], log_path
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--list", action="append", dest="lists",
+                        help="test list, may be given more than once (default dv/tests.list)")
     parser.add_argument("--build-dir", default="build/tests")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--only", default="", help="run only tests whose name matches this regex")
     parser.add_argument("--counts", help="write 'passed failed' here instead of the closing line")
+    parser.add_argument("--results", help="write one 'name verdict' line per run here")
     parser.add_argument("--slots", help="folder of job slots shared with other runners")
+    parser.add_argument("--verilator-left", default="",
+                        help="builds whose Verilator runs are left to make coverage, space separated")
     args = parser.parse_args()
+    lists = args.lists or ["dv/tests.list"]
 
-    tests, errors = read_list(args.list)
+    tests, errors = read_list(lists)
     for error in errors:
         print(error)
     if args.only:
         tests = [t for t in tests if re.search(args.only, t.name)]
-    runs = [(t, "sim") for t in tests] + [(t, "vsim") for t in tests if t.verilator]
-    print(f"Running {len(runs)} tests from {args.list} on {args.jobs} jobs", flush=True)
+    left_builds = set(args.verilator_left.split())
+    left = [t for t in tests if t.verilator and t.build in left_builds]
+    runs = [(t, "sim") for t in tests] + \
+        [(t, "vsim") for t in tests if t.verilator and t.build not in left_builds]
+    print(f"Running {len(runs)} tests from {' '.join(lists)} on {args.jobs} jobs", flush=True)
+    for test in left:
+        print(f"{'LEFT':10s} {test.name + '.verilator':32s} runs in make coverage, "
+              "in Verilator with coverage on", flush=True)
     slots = Slots(args.jobs, args.slots)
 
     lock = threading.Lock()
@@ -256,17 +295,22 @@ def main():
             test, flavor = waiting.popleft()
         return run_one(test, flavor, args.build_dir)
 
+    start = time.monotonic()
     passed = failed = 0
+    total_core = 0.0
     known_failed = []
+    verdicts = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(slots.run, start_next) for _ in runs]
         for future in concurrent.futures.as_completed(futures):
-            label, status, ok, reason, seconds, log_path = future.result()
+            label, status, ok, reason, seconds, core, log_path = future.result()
             if status == "known":
                 verdict = "KNOWN-PASS" if ok else "KNOWN-FAIL"
             else:
                 verdict = "PASS" if ok else "FAIL"
             with lock:
+                total_core += core
+                verdicts.append((label, verdict))
                 if ok:
                     passed += 1
                 elif status == "known":
@@ -274,7 +318,8 @@ def main():
                 else:
                     failed += 1
                 note = f"  ({reason})" if reason else ""
-                print(f"{verdict:10s} {label:32s} {seconds:7.1f} s  {log_path}{note}", flush=True)
+                print(f"{verdict:10s} {label:32s} {seconds:7.1f} s {core:8.1f} s core  "
+                      f"{log_path}{note}", flush=True)
 
     failed += len(errors)
     if not runs:
@@ -283,6 +328,12 @@ def main():
     if known_failed:
         print(f"Known issues failing (not counted as failed): {len(known_failed)}: "
               + ", ".join(sorted(known_failed)))
+    print(f"Test wall time {time.monotonic() - start:.0f} s, core time of the runs "
+          f"{total_core:.0f} s", flush=True)
+    if args.results:
+        with open(args.results, "w", encoding="utf-8") as handle:
+            for label, verdict in sorted(verdicts):
+                handle.write(f"{label} {verdict}\n")
     if args.counts:
         with open(args.counts, "w", encoding="utf-8") as handle:
             handle.write(f"{passed} {failed}\n")

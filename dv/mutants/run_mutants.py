@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the mutant table."""
+"""Run one or more mutant tables."""
 
 import argparse
 import concurrent.futures
@@ -21,7 +21,8 @@ COPIED = ("rtl", "dv", "formal")
 SEARCH_LINES = 50
 MAX_WAIVED = 2
 
-VERDICT = re.compile(r"^(PASS|FAIL|KNOWN-PASS|KNOWN-FAIL)\s+(\S+)\s+([\d.]+) s\s+(\S+)(?:\s+\((.*)\))?\s*$")
+VERDICT = re.compile(r"^(PASS|FAIL|KNOWN-PASS|KNOWN-FAIL)\s+(\S+)\s+([\d.]+) s\s+([\d.]+) s core\s+(\S+)"
+                     r"(?:\s+\((.*)\))?\s*$")
 TEST_FAILED = re.compile(r"TEST FAILED")
 ASSERTION_FAILED = re.compile(r"assertion \S+ failed")
 WATCHDOG = re.compile(r"watchdog", re.IGNORECASE)
@@ -32,16 +33,28 @@ PASSED = ("killed",)
 SETTLED = ("waived", "equivalent")
 
 
-def read_test_lines(list_path):
-    """Map each test name of the list to the fields of its line."""
+def read_test_lines(list_paths):
+    """Map each test name of the lists to the fields of its line."""
     tests = {}
-    with open(list_path, encoding="utf-8") as handle:
-        for line in handle:
-            text = line.split("#", 1)[0].strip()
-            if text:
-                fields = text.split()
-                tests[fields[0]] = fields
+    for list_path in list_paths:
+        with open(list_path, encoding="utf-8") as handle:
+            for line in handle:
+                text = line.split("#", 1)[0].strip()
+                if text:
+                    fields = text.split()
+                    tests[fields[0]] = fields
     return tests
+
+
+def read_baseline(path):
+    """Map each test of a results file of the test runner to whether its run passed."""
+    verdicts = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 2 and not fields[0].endswith(".verilator"):
+                verdicts[fields[0]] = fields[1] in ("PASS", "KNOWN-PASS")
+    return verdicts
 
 
 def one_line_list(fields):
@@ -98,18 +111,29 @@ def apply_fault(folder, row):
 
 
 def run_logged(command, folder, log_path, timeout):
+    """Run a command in a folder into its log; write its core time to LOG.core."""
+    usage = [0.0]
     with open(log_path, "w", encoding="utf-8") as log:
-        log.write("$ " + " ".join(shlex.quote(c) for c in command) + "\n")
-        log.flush()
-        try:
-            return subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            return None
+        deadline = time.monotonic() + (timeout if timeout else 10 ** 9)
+        code = run_tests.run_command(command, log, deadline, usage, cwd=folder)
+    with open(log_path + ".core", "w", encoding="utf-8") as handle:
+        handle.write(f"{usage[0]:.1f}\n")
+    return code
 
 
 def run_test(folder, fields):
-    """Build-check and run one test in a folder; return (outcome, detail, seconds)."""
+    """Build-check and run one test in a folder; return (outcome, detail, seconds, core seconds)."""
+    outcome, detail, seconds = check_and_run(folder, fields)
+    core = 0.0
+    for log_name in ("build_check.log", "runner.log"):
+        path = os.path.join(folder, log_name + ".core")
+        if os.path.exists(path):
+            with open(path, encoding="utf-8") as handle:
+                core += float(handle.read())
+    return outcome, detail, seconds, core
+
+
+def check_and_run(folder, fields):
     start = time.monotonic()
     lint_log = os.path.join(folder, "build_check.log")
     code = run_logged(lint_command(fields), folder, lint_log, 600)
@@ -132,7 +156,7 @@ def run_test(folder, fields):
                 verdict = match
     if not verdict:
         return "error", f"no verdict from the test runner, see {runner_log}", seconds
-    status, _, _, log_path, reason = verdict.groups()
+    status, _, _, _, log_path, reason = verdict.groups()
     reason = reason or ""
     if status.endswith("PASS"):
         return "survived", "the test passed", seconds
@@ -169,7 +193,7 @@ def proof_tasks(path):
 
 def run_proof(snapshot, folder, row):
     """Run the equivalence proof of a row on the unchanged design; return (passed, detail)."""
-    proof = os.path.join("dv", "mutants", "proofs", row["id"] + ".sby")
+    proof = os.path.join(os.path.dirname(row["table"]), "proofs", row["id"] + ".sby")
     if not os.path.exists(os.path.join(snapshot, proof)):
         return False, f"the note claims equivalence but there is no {proof}"
     env = dict(os.environ, TMPDIR="/tmp")
@@ -190,44 +214,70 @@ def run_proof(snapshot, folder, row):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", default=mutant_table.TABLE)
-    parser.add_argument("--list", default="dv/tests.list", help="test list the rows name tests from")
+    parser.add_argument("--table", action="append", dest="tables",
+                        help=f"mutant table, may be given more than once (default {mutant_table.TABLE})")
+    parser.add_argument("--list", action="append", dest="lists",
+                        help="test list the rows name tests from, may be given more than once "
+                             "(default dv/tests.list)")
     parser.add_argument("--build-dir", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--units", default="", help="comma-separated units to run")
     parser.add_argument("--ids", default="", help="comma-separated mutant ids to run")
     parser.add_argument("--passing", action="store_true",
                         help="run the units whose tests pass on the unchanged design (the default "
                              "when no unit or id is given)")
+    parser.add_argument("--baseline",
+                        help="results file of the test runner, whose verdicts stand for the runs "
+                             "on the unchanged design")
     parser.add_argument("--slots", help="folder of job slots shared with other runners")
     parser.add_argument("--record", action="store_true",
-                        help="write outcomes and moved line numbers back into the table")
+                        help="write outcomes and moved line numbers back into the tables")
     args = parser.parse_args()
+    tables = args.tables or [mutant_table.TABLE]
+    lists = args.lists or ["dv/tests.list"]
+    start = time.monotonic()
 
     for name in ("TCMS_SIM_TEST", "TCMS_SIM_TEST_PARAM", "TCMS_SIM_TEST_INIT", "TCMS_SIM_TEST_C"):
         if name not in os.environ:
             print(f"run_mutants: {name} is not set; run the mutants through make", flush=True)
             return 1
-    if not os.path.exists(args.table):
-        print(f"run_mutants: there is no mutant table {args.table}", flush=True)
-        return 1
+    for path in tables + lists + ([args.baseline] if args.baseline else []):
+        if not os.path.exists(path):
+            print(f"run_mutants: there is no {path}", flush=True)
+            return 1
 
-    rows = mutant_table.read_table(args.table)
-    tests = read_test_lines(args.list)
-    waived = [r for r in rows if r["note"].startswith("waived:")]
-    if len(waived) > MAX_WAIVED:
-        print(f"run_mutants: {len(waived)} rows are waived, at most {MAX_WAIVED} may be", flush=True)
+    # Read every table. A row of a later table is labelled with its folder, so ids may repeat.
+    rows_of = {}
+    rows = []
+    for number, table in enumerate(tables):
+        rows_of[table] = mutant_table.read_table(table)
+        prefix = "" if number == 0 else os.path.basename(os.path.dirname(os.path.abspath(table))) + "_"
+        for row in rows_of[table]:
+            row["table"] = table
+            row["label"] = prefix + row["id"]
+            rows.append(row)
+        waived = [r for r in rows_of[table] if r["note"].startswith("waived:")]
+        if len(waived) > MAX_WAIVED:
+            print(f"run_mutants: {len(waived)} rows of {table} are waived, at most {MAX_WAIVED} may be",
+                  flush=True)
+            return 1
+    labels = [r["label"] for r in rows]
+    for label in sorted({x for x in labels if labels.count(x) > 1}):
+        print(f"run_mutants: mutant {label} appears more than once", flush=True)
         return 1
+    tests = read_test_lines(lists)
+    unit_names = list(mutant_table.UNIT_NAMES)
+    unit_names += [u for u in dict.fromkeys(r["unit"] for r in rows) if u not in unit_names]
 
     units = [u for u in args.units.split(",") if u]
     ids = [i for i in args.ids.split(",") if i]
     for unit in units:
-        if unit not in mutant_table.UNIT_NAMES:
+        if unit not in unit_names:
             print(f"run_mutants: unknown unit {unit}", flush=True)
             return 1
     passing_mode = args.passing or not (units or ids)
     selected = [r for r in rows
-                if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
+                if (not units or r["unit"] in units) and (not ids or r["label"] in ids)]
     if ids and len(selected) != len(ids):
         print(f"run_mutants: unknown id among {args.ids}", flush=True)
         return 1
@@ -239,30 +289,41 @@ def main():
     copy_tree(".", snapshot)
     print(f"Copied {', '.join(COPIED)} to {snapshot}", flush=True)
 
-    # Run every named test on the unchanged design first
+    # Take each named test's verdict on the unchanged design from the test run, or run it first
     names = sorted({r["test"] for r in selected})
     baseline = {}
     missing = [n for n in names if n not in tests]
     for name in missing:
-        baseline[name] = ("missing", f"{name} is not in {args.list}")
-    print(f"Running {len(names) - len(missing)} tests on the unchanged design", flush=True)
+        baseline[name] = ("missing", f"{name} is not in {' '.join(lists)}")
+    given = read_baseline(args.baseline) if args.baseline else {}
+    for name in names:
+        if name in given and name not in missing:
+            ok = given[name]
+            baseline[name] = ("passed" if ok else "failed",
+                              "" if ok else f"it failed in the test run of {args.baseline}")
+            print(f"BASELINE {'PASS' if ok else 'FAIL':4s} {name:24s} from the test run", flush=True)
+    to_run = [n for n in names if n not in baseline]
+    print(f"Running {len(to_run)} tests on the unchanged design", flush=True)
 
     def run_baseline(name):
         folder = os.path.join(build_dir, "baseline", name)
         copy_tree(snapshot, folder)
-        outcome, detail, seconds = run_test(folder, tests[name])
-        return name, outcome, detail, seconds
+        outcome, detail, seconds, core = run_test(folder, tests[name])
+        return name, outcome, detail, seconds, core
 
     jobs = max(1, args.jobs)
     slots = run_tests.Slots(jobs, args.slots)
+    total_core = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, outcome, detail, seconds in pool.map(lambda n: slots.run(run_baseline, n),
-                                                       [n for n in names if n not in missing]):
+        for name, outcome, detail, seconds, core in pool.map(lambda n: slots.run(run_baseline, n),
+                                                             to_run):
+            total_core += core
             ok = outcome == "survived"
             reason = detail if outcome == "killed" else f"{outcome}, {detail}"
             baseline[name] = ("passed" if ok else "failed", "" if ok else reason)
             note = f"  ({baseline[name][1]})" if not ok else ""
-            print(f"BASELINE {'PASS' if ok else 'FAIL':4s} {name:24s} {seconds:7.1f} s{note}", flush=True)
+            print(f"BASELINE {'PASS' if ok else 'FAIL':4s} {name:24s} {seconds:7.1f} s "
+                  f"{core:8.1f} s core{note}", flush=True)
     for name in missing:
         print(f"BASELINE MISSING {name}: {baseline[name][1]}", flush=True)
 
@@ -272,8 +333,8 @@ def main():
         good = baseline[row["test"]][0] == "passed"
         unit_ok[row["unit"]] = unit_ok.get(row["unit"], True) and good
     if passing_mode:
-        qualified = [u for u in mutant_table.UNIT_NAMES if unit_ok.get(u)]
-        waiting = [u for u in mutant_table.UNIT_NAMES if u in unit_ok and not unit_ok[u]]
+        qualified = [u for u in unit_names if unit_ok.get(u)]
+        waiting = [u for u in unit_names if u in unit_ok and not unit_ok[u]]
         print(f"Units whose tests pass: {', '.join(qualified) or 'none'}", flush=True)
         if waiting:
             print(f"Units left out because a test fails or is missing: {', '.join(waiting)}",
@@ -284,36 +345,37 @@ def main():
             print("0 passed, 1 failed", flush=True)
             return 1
 
-    # Run the mutants
+    # Run the mutants, each against the one test of its row
     results = {}
 
     def run_mutant(row):
         if baseline[row["test"]][0] != "passed":
             detail = "the test does not pass on the unchanged design: " + baseline[row["test"]][1]
-            return row, "not run", detail, 0.0, None
-        folder = os.path.join(build_dir, row["id"])
+            return row, "not run", detail, 0.0, 0.0, None
+        folder = os.path.join(build_dir, row["label"])
         copy_tree(snapshot, folder)
         line = apply_fault(folder, row)
         if line is None:
-            return row, "line gone", "old text not found at or near its line", 0.0, None
-        outcome, detail, seconds = run_test(folder, tests[row["test"]])
+            return row, "line gone", "old text not found at or near its line", 0.0, 0.0, None
+        outcome, detail, seconds, core = run_test(folder, tests[row["test"]])
         if outcome == "survived" and row["note"].startswith("equivalent:"):
             proved, detail = run_proof(snapshot, folder, row)
             outcome = "equivalent" if proved else "survived"
         elif outcome == "survived" and row["note"].startswith("waived:"):
             outcome = "waived"
-        return row, outcome, detail, seconds, line
+        return row, outcome, detail, seconds, core, line
 
     print(f"Running {len(selected)} mutants on {jobs} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(slots.run, run_mutant, r) for r in selected]
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, detail, seconds, line = future.result()
+            row, outcome, detail, seconds, core, line = future.result()
+            total_core += core
             moved = f" (now line {line})" if line and line != int(row["line"]) else ""
-            results[row["id"]] = (outcome, line)
-            print(f"{outcome.upper():15s} {row['id']:4s} {row['unit']:10s} "
-                  f"{row['file']}:{row['line']}{moved} {row['test']} {seconds:6.1f} s  "
-                  f"[{row['operator']}] {detail}", flush=True)
+            results[row["label"]] = (outcome, line)
+            print(f"{outcome.upper():15s} {row['label']:4s} {row['unit']:10s} "
+                  f"{row['file']}:{row['line']}{moved} {row['test']} {seconds:6.1f} s "
+                  f"{core:7.1f} s core  [{row['operator']}] {detail}", flush=True)
 
     counts = {}
     for outcome, _ in results.values():
@@ -324,16 +386,19 @@ def main():
     print("Outcomes: " + ", ".join(f"{n} {o}" for o, n in sorted(counts.items())), flush=True)
     if settled:
         print(f"Waived or proved equivalent, counted neither way: {settled}", flush=True)
+    print(f"Mutant wall time {time.monotonic() - start:.0f} s, core time of the test runs "
+          f"{total_core:.0f} s", flush=True)
 
     if args.record:
-        for row in rows:
-            if row["id"] in results and results[row["id"]][0] != "not run":
-                outcome, line = results[row["id"]]
-                row["outcome"] = outcome
-                if line:
-                    row["line"] = str(line)
-        mutant_table.write_table(rows, args.table)
-        print(f"Recorded {len(results)} outcomes in {args.table}", flush=True)
+        for table, table_rows in rows_of.items():
+            for row in table_rows:
+                if row["label"] in results and results[row["label"]][0] != "not run":
+                    outcome, line = results[row["label"]]
+                    row["outcome"] = outcome
+                    if line:
+                        row["line"] = str(line)
+            mutant_table.write_table(table_rows, table)
+            print(f"Recorded the outcomes of {table}", flush=True)
 
     print(f"{passed} passed, {failed} failed", flush=True)
     return 1 if failed else 0
