@@ -40,6 +40,14 @@ SHORTER_RUNS = {
     "throughput_zipf": ["+updates=40000"],
 }
 
+# Tests that make test runs and coverage does not, each with its reason. The
+# stress tests differ only in their seeds, so coverage keeps the first seed of
+# each build.
+LEFT_OUT = (
+    (r"^top_stress_(large|small)_[2-9]$",
+     "a further seed of the stress test, which the first seed's run covers"),
+)
+
 
 class Group:
     """One Verilator build, shared by every test of one configuration."""
@@ -96,11 +104,17 @@ def fields_of(group, **more):
     return fields
 
 
+CORE_TIME = [0.0]
+
+
 def run_logged(cmd, log_path, timeout):
+    """Run one command into its log; return its exit code, wall time and core time."""
+    usage = [0.0]
     with open(log_path, "w", encoding="utf-8") as log:
         start = time.monotonic()
-        code = run_tests.run_command(cmd, log, start + timeout)
-    return code, time.monotonic() - start
+        code = run_tests.run_command(cmd, log, start + timeout, usage)
+    CORE_TIME[0] += usage[0]
+    return code, time.monotonic() - start, usage[0]
 
 
 class Runner:
@@ -124,7 +138,7 @@ class Runner:
         handle = self.slots.take()
         try:
             self.say(f"BUILD      {os.path.basename(group.dir)} started")
-            code, seconds = run_logged(cmd, log_path, BUILD_TIMEOUT_S)
+            code, seconds, core = run_logged(cmd, log_path, BUILD_TIMEOUT_S)
         finally:
             self.slots.give(handle)
         group.ok = code == 0
@@ -134,14 +148,15 @@ class Runner:
             group.reason = f"exit code {code}"
         verdict = "BUILT" if group.ok else "BUILD-FAIL"
         note = f"  ({group.reason})" if group.reason else ""
-        self.say(f"{verdict:10s} {os.path.basename(group.dir):40s} {seconds:7.1f} s  {log_path}{note}")
+        self.say(f"{verdict:10s} {os.path.basename(group.dir):40s} {seconds:7.1f} s {core:8.1f} s core  "
+                 f"{log_path}{note}")
         for test in group.tests:
             if group.ok:
                 with self.lock:
                     heapq.heappush(self.ready, (test.lineno, test.name, group, test))
                 self.pending.append(self.run_pool.submit(self.slots.run, self.start_next))
             else:
-                self.record(test, False, "build failed", 0.0, log_path, None)
+                self.record(test, False, "build failed", 0.0, 0.0, log_path, None)
 
     def start_next(self):
         # Pick the test once a slot is free, so the earliest in the list goes first
@@ -159,15 +174,15 @@ class Runner:
         cmd = run_tests.fill(template("TCMS_COV_RUN"),
                              **fields_of(group, seed=str(test.seed), data=data,
                                          plusargs=" ".join(shorter_plusargs(test))))
-        code, seconds = run_logged(cmd, log_path, RUN_TIMEOUT_SCALE * test.timeout)
+        code, seconds, core = run_logged(cmd, log_path, RUN_TIMEOUT_SCALE * test.timeout)
         passed, reason = run_tests.judge(log_path, code)
         if passed and not os.path.exists(data):
             passed, reason = False, "no coverage data written"
         if not passed and os.path.exists(data):
             os.replace(data, os.path.join(test_dir, "failed.dat"))
-        self.record(test, passed, reason, seconds, log_path, data if passed else None)
+        self.record(test, passed, reason, seconds, core, log_path, data if passed else None)
 
-    def record(self, test, passed, reason, seconds, log_path, data):
+    def record(self, test, passed, reason, seconds, core, log_path, data):
         with self.lock:
             self.results.append((test, passed, reason, data))
             if test.status == "known":
@@ -175,21 +190,46 @@ class Runner:
             else:
                 verdict = "PASS" if passed else "FAIL"
             note = f"  ({reason})" if reason else ""
-            print(f"{verdict:10s} {test.name:40s} {seconds:7.1f} s  {log_path}{note}", flush=True)
+            print(f"{verdict:10s} {test.name:40s} {seconds:7.1f} s {core:8.1f} s core  {log_path}{note}",
+                  flush=True)
+
+
+def left_out_reason(test):
+    for pattern, reason in LEFT_OUT:
+        if re.search(pattern, test.name):
+            return reason
+    return None
 
 
 def select_tests(args):
-    tests, errors = run_tests.read_list(args.list)
+    """Return the tests to run, the tests left out with their reasons, and list errors."""
+    tests, errors = run_tests.read_list(args.lists)
     tops = set(args.tops.split())
     builds = set(args.builds.split())
+    verilator_left = set(args.verilator_left.split())
     chosen = []
+    left = []
     for test in tests:
         if test.top not in tops or test.build not in builds:
+            if test.verilator and test.build in verilator_left:
+                errors.append(f"make test left the Verilator run of {test.name} to coverage, "
+                              "which does not select its testbench or build")
             continue
         if args.only and not re.search(args.only, test.name):
+            if test.verilator and test.build in verilator_left:
+                errors.append(f"make test left the Verilator run of {test.name} to coverage, "
+                              "which ONLY leaves out")
             continue
-        chosen.append(test)
-    return chosen, errors
+        reason = None if args.all_tests else left_out_reason(test)
+        if reason and test.verilator:
+            # make ci leaves these Verilator runs to coverage, so none may drop out here
+            errors.append(f"{test.name} runs in Verilator and must not be left out of coverage")
+            reason = None
+        if reason:
+            left.append((test, reason))
+        else:
+            chosen.append(test)
+    return chosen, left, errors
 
 
 # ----------------------------------------------------------------------
@@ -382,7 +422,8 @@ def report(args, points, tests_by_cover):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--list", action="append", dest="lists",
+                        help="test list, may be given more than once (default dv/tests.list)")
     parser.add_argument("--build-dir", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--build-jobs", type=int, default=0,
@@ -391,16 +432,24 @@ def main():
     parser.add_argument("--tops", required=True, help="testbench tops to run, space separated")
     parser.add_argument("--builds", default="large small")
     parser.add_argument("--only", default="", help="run only tests whose name matches this regex")
+    parser.add_argument("--all-tests", action="store_true",
+                        help="also run the tests that coverage leaves out by default")
+    parser.add_argument("--verilator-left", default="",
+                        help="builds whose Verilator test runs make test left to this run; every "
+                             "such test must then be selected")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
     parser.add_argument("--report-only", action="store_true",
                         help="report on the data of an earlier run without running tests")
     args = parser.parse_args()
+    args.lists = args.lists or ["dv/tests.list"]
     args.build_dir = os.path.abspath(args.build_dir)
     start = time.monotonic()
 
-    tests, errors = select_tests(args)
+    tests, left, errors = select_tests(args)
     for error in errors:
         print(error)
+    for test, reason in left:
+        print(f"{'LEFT OUT':10s} {test.name:40s} runs in make test only: {reason}", flush=True)
     failures = list(errors)
     merged = os.path.join(args.build_dir, "merged.dat")
 
@@ -438,7 +487,7 @@ def main():
         if data_files:
             cmd = run_tests.fill(template("TCMS_COV_MERGE"), out=merged,
                                  inputs=" ".join(shlex.quote(d) for d in data_files))
-            code, _ = run_logged(cmd, os.path.join(args.build_dir, "merge.log"), BUILD_TIMEOUT_S)
+            code, _, _ = run_logged(cmd, os.path.join(args.build_dir, "merge.log"), BUILD_TIMEOUT_S)
             if code != 0:
                 failures.append(f"merging the coverage data failed, see {args.build_dir}/merge.log")
     else:
@@ -459,7 +508,7 @@ def main():
                     tests_by_cover.setdefault(comment.split(".")[-1], set()).add(name)
         annotate = os.path.join(args.build_dir, "annotated")
         cmd = run_tests.fill(template("TCMS_COV_ANNOTATE"), dir=annotate, data=merged)
-        code, _ = run_logged(cmd, os.path.join(args.build_dir, "annotate.log"), BUILD_TIMEOUT_S)
+        code, _, _ = run_logged(cmd, os.path.join(args.build_dir, "annotate.log"), BUILD_TIMEOUT_S)
         if code != 0:
             failures.append(f"annotating the sources failed, see {args.build_dir}/annotate.log")
         else:
@@ -472,7 +521,8 @@ def main():
     print()
     for failure in failures:
         print(f"COVERAGE FAIL: {failure}")
-    print(f"Coverage wall time: {time.monotonic() - start:.0f} s")
+    print(f"Coverage wall time: {time.monotonic() - start:.0f} s, core time of its tool runs "
+          f"{CORE_TIME[0]:.0f} s")
     if failures:
         print(f"COVERAGE FAILED: {len(failures)} problems")
         return 1
