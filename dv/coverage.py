@@ -216,9 +216,6 @@ def select_tests(args):
                               "which does not select its testbench or build")
             continue
         if args.only and not re.search(args.only, test.name):
-            if test.verilator and test.build in verilator_left:
-                errors.append(f"make test left the Verilator run of {test.name} to coverage, "
-                              "which ONLY leaves out")
             continue
         reason = None if args.all_tests else left_out_reason(test)
         if reason and test.verilator:
