@@ -6,17 +6,24 @@ SHELL := bash
 
 BUILD ?= build
 PYTHON ?= python3
+# Job slots follow the cores this process may run on, which taskset limits
 JOBS ?= $(shell nproc)
 BUILDS := large small formal
 
-# Lint and elaborate the top, or each wrapper alone until the top exists
+# Lint and elaborate each build with its top, given as BUILD:TOP pairs. Each pair reads
+# rtl/tcms_BUILD.f.
 LINT_TOP ?= tcms_top
-WRAPPER_TOPS := tcms_pipe_reg tcms_sync tcms_skid tcms_fifo tcms_ram_1r1w
-CHECK_TOPS := $(if $(wildcard rtl/$(LINT_TOP).sv),$(LINT_TOP),$(WRAPPER_TOPS))
+CHECK_PAIRS ?= $(foreach build,$(BUILDS),$(build):$(LINT_TOP))
 CLOCK_GATE_MODULE := $(if $(wildcard rtl/tcms_clock_gate.sv),tcms_clock_gate)
 
+# Test lists of make test and tables of make mutants
 TEST_LIST ?= dv/tests.list
+TEST_LISTS ?= $(TEST_LIST)
+MUTANT_TABLES ?= dv/mutants/mutants.tsv
 MUTANT_RUNNER := dv/mutants/run_mutants.py
+
+# The proofs take up to three job slots, and one on a machine of two or three cores
+FORMAL_JOBS ?= $(shell jobs=$$(( $(JOBS) / 2 )); echo $$(( jobs < 1 ? 1 : jobs > 3 ? 3 : jobs )))
 
 include tools/tools.mk
 include dv/coverage.mk
@@ -26,14 +33,14 @@ include formal/formal.mk
 
 help:
 	@echo "Targets:"
-	@echo "  lint      lint every build (LINT_TOP=$(LINT_TOP))"
-	@echo "  test      run dv/tests.list in the simulator (ONLY=regex selects tests)"
-	@echo "  elab      synthesis lint of every build"
+	@echo "  lint      lint every build with its top (CHECK_PAIRS=$(CHECK_PAIRS))"
+	@echo "  test      run the test lists in the simulator (TEST_LISTS=$(TEST_LISTS), ONLY=regex)"
+	@echo "  elab      synthesis lint of every build with its top"
 	@echo "  model     run the protocol models"
 	@echo "  synth     synthesize the full-size design"
 	@echo "  pnr       lay out and prove each unit of PNR_UNITS ($(PNR_UNITS)), then run gatesim"
 	@echo "  gatesim   run the small build's netlist: three top-level tests and the reset check"
-	@echo "  mutants   run the mutant table"
+	@echo "  mutants   run the mutant tables (MUTANT_TABLES=$(MUTANT_TABLES))"
 	@echo "  coverage  line, branch and cover-point coverage in Verilator"
 	@echo "  formal    bounded and unbounded proofs of the core, also run by ci"
 	@echo "  formal-deep  deeper proofs of the core that take too long for ci"
@@ -42,21 +49,20 @@ help:
 	@echo "  clean     remove $(BUILD)/"
 
 lint:
-	@echo "Linting $(CHECK_TOPS) in builds $(BUILDS)"
+	@echo "Linting $(CHECK_PAIRS)"
 	@status=0; \
-	for build in $(BUILDS); do \
-	  for top in $(CHECK_TOPS); do \
-	    if $(call LINT_VERILATOR,rtl/tcms_$$build.f,$$top); then \
-	      echo "lint verilator $$build $$top: ok"; \
-	    else \
-	      echo "lint verilator $$build $$top: FAILED"; status=1; \
-	    fi; \
-	    if $(call LINT_SLANG,rtl/tcms_$$build.f,$$top); then \
-	      echo "lint slang $$build $$top: ok"; \
-	    else \
-	      echo "lint slang $$build $$top: FAILED"; status=1; \
-	    fi; \
-	  done; \
+	for pair in $(CHECK_PAIRS); do \
+	  build=$${pair%%:*}; top=$${pair#*:}; \
+	  if $(call LINT_VERILATOR,rtl/tcms_$$build.f,$$top); then \
+	    echo "lint verilator $$build $$top: ok"; \
+	  else \
+	    echo "lint verilator $$build $$top: FAILED"; status=1; \
+	  fi; \
+	  if $(call LINT_SLANG,rtl/tcms_$$build.f,$$top); then \
+	    echo "lint slang $$build $$top: ok"; \
+	  else \
+	    echo "lint slang $$build $$top: FAILED"; status=1; \
+	  fi; \
 	done; \
 	exit $$status
 
@@ -72,23 +78,24 @@ test: export TCMS_VSIM_TEST_C = $(VSIM_TEST_C)
 test: export TCMS_VSIM_TEST_RUN = $(VSIM_TEST_RUN)
 test:
 	@mkdir -p $(BUILD)/tests
-	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build-dir $(BUILD)/tests --jobs $(JOBS) \
+	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --build-dir $(BUILD)/tests --jobs $(JOBS) \
 	  $(if $(ONLY),--only '$(ONLY)') $(if $(TEST_COUNTS),--counts $(TEST_COUNTS)) \
+	  $(if $(TEST_RESULTS),--results $(TEST_RESULTS)) \
+	  $(if $(VERILATOR_LEFT),--verilator-left '$(VERILATOR_LEFT)') \
 	  $(if $(JOB_SLOTS),--slots $(JOB_SLOTS))
 
 elab:
-	@echo "Synthesis lint of $(CHECK_TOPS) in builds $(BUILDS)"
+	@echo "Synthesis lint of $(CHECK_PAIRS)"
 	@mkdir -p $(BUILD)/elab
 	@status=0; \
-	for build in $(BUILDS); do \
-	  for top in $(CHECK_TOPS); do \
-	    log=$(BUILD)/elab/$$build-$$top.log; \
-	    if $(call SYNTH_LINT,rtl/tcms_$$build.f,$$top) > $$log 2>&1; then \
-	      echo "elab $$build $$top: ok"; \
-	    else \
-	      echo "elab $$build $$top: FAILED, see $$log"; cat $$log; status=1; \
-	    fi; \
-	  done; \
+	for pair in $(CHECK_PAIRS); do \
+	  build=$${pair%%:*}; top=$${pair#*:}; \
+	  log=$(BUILD)/elab/$$build-$$top.log; \
+	  if $(call SYNTH_LINT,rtl/tcms_$$build.f,$$top) > $$log 2>&1; then \
+	    echo "elab $$build $$top: ok"; \
+	  else \
+	    echo "elab $$build $$top: FAILED, see $$log"; cat $$log; status=1; \
+	  fi; \
 	done; \
 	exit $$status
 
@@ -150,13 +157,17 @@ mutants:
 	@if [ ! -f $(MUTANT_RUNNER) ]; then \
 	  echo "mutants: $(MUTANT_RUNNER) does not exist yet, so no mutant ran" >&2; exit 1; \
 	fi
-	$(PYTHON) $(MUTANT_RUNNER) --build-dir $(BUILD)/mutants --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)') \
+	$(PYTHON) $(MUTANT_RUNNER) $(addprefix --table ,$(MUTANT_TABLES)) $(addprefix --list ,$(TEST_LISTS)) \
+	  --build-dir $(BUILD)/mutants --jobs $(JOBS) $(if $(UNITS),--units '$(UNITS)') \
+	  $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) \
 	  $(if $(JOB_SLOTS),--slots $(JOB_SLOTS))
 
-# Run every check at once and close with one count of tests, formal tasks and other checks.
-# The tests, coverage and mutants share JOBS job slots, which are lock files in CI_DIR, and the
-# proofs hold FORMAL_JOBS of them until they end. Lint and the synthesis lint run one process
-# each, outside the slots.
+# Run every check and close with one count of tests, formal tasks and other checks. The tests,
+# coverage and mutants share JOBS job slots, which are lock files in CI_DIR, and the proofs hold
+# FORMAL_JOBS of them until they end. Lint and the synthesis lint run one process each, outside
+# the slots. The tests' Verilator runs of the coverage builds are left to coverage, which runs
+# them with coverage on, and the mutants start after the tests and take their verdicts on the
+# unchanged design from them.
 CI_DIR := $(BUILD)/ci
 CI_SLOTS := $(CI_DIR)/slots
 FORMAL_SLOTS := $(addprefix $(CI_SLOTS)/,$(shell seq 1 $(FORMAL_JOBS)))
@@ -164,6 +175,7 @@ FORMAL_SLOTS := $(addprefix $(CI_SLOTS)/,$(shell seq 1 $(FORMAL_JOBS)))
 ci:
 	@start=$$(date +%s); passed=0; failed=0; \
 	rm -rf $(CI_DIR); mkdir -p $(CI_SLOTS); \
+	echo "CI on $(JOBS) job slots, $(FORMAL_JOBS) of them for the proofs"; \
 	background() { \
 	  name=$$1; shift; \
 	  $(MAKE) --no-print-directory "$$@" > $(CI_DIR)/$$name.log 2>&1 & \
@@ -187,26 +199,29 @@ ci:
 	    echo "CHECK FAIL $$1"; failed=$$((failed + 1)); \
 	  fi; \
 	}; \
-	echo "=== formal, coverage, mutants, lint and elab, started in the background with logs in $(CI_DIR)"; \
+	echo "=== formal, coverage, lint and elab, started in the background with logs in $(CI_DIR)"; \
 	$(foreach slot,$(FORMAL_SLOTS),flock $(slot)) $(MAKE) --no-print-directory formal \
-	  FORMAL_COUNTS=$(CI_DIR)/formal_counts > $(CI_DIR)/formal.log 2>&1 & formal_pid=$$!; \
-	background coverage coverage JOB_SLOTS=$(CI_SLOTS); \
-	background mutants mutants JOB_SLOTS=$(CI_SLOTS); \
+	  FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_COUNTS=$(CI_DIR)/formal_counts > $(CI_DIR)/formal.log 2>&1 & \
+	formal_pid=$$!; \
+	background coverage coverage JOB_SLOTS=$(CI_SLOTS) VERILATOR_LEFT='$(COVERAGE_BUILDS)'; \
 	background lint lint; \
 	background elab elab; \
 	echo "=== test"; \
-	if $(MAKE) --no-print-directory test JOB_SLOTS=$(CI_SLOTS) TEST_COUNTS=$(CI_DIR)/test_counts; \
+	if $(MAKE) --no-print-directory test JOB_SLOTS=$(CI_SLOTS) TEST_COUNTS=$(CI_DIR)/test_counts \
+	  TEST_RESULTS=$(CI_DIR)/test_results VERILATOR_LEFT='$(COVERAGE_BUILDS)'; \
 	then test_status=0; else test_status=1; fi; \
 	add_counts $$test_status $(CI_DIR)/test_counts test; \
+	echo "=== mutants, started after the tests with their verdicts, log in $(CI_DIR)/mutants.log"; \
+	background mutants mutants JOB_SLOTS=$(CI_SLOTS) MUTANT_BASELINE=$(CI_DIR)/test_results; \
 	collect lint $$lint_pid; \
 	collect elab $$elab_pid; \
-	collect coverage $$coverage_pid; \
 	collect mutants $$mutants_pid; \
+	collect coverage $$coverage_pid; \
 	echo "=== formal, waiting for the proofs"; \
 	if wait $$formal_pid; then formal_status=0; else formal_status=1; fi; \
 	cat $(CI_DIR)/formal.log; \
 	add_counts $$formal_status $(CI_DIR)/formal_counts formal; \
-	echo "CI wall time: $$(( $$(date +%s) - start )) s"; \
+	echo "CI wall time: $$(( $$(date +%s) - start )) s on $(JOBS) job slots"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
