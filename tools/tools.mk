@@ -54,7 +54,11 @@ EQUIV ?= eqcheck
 # Coverage runs of the same testbenches. The coverage script fills the fields
 # in braces: {cover} is the cover point file, {data} one test's data file.
 # The run-once code is compiled without optimization, because at the default
-# level the testbench classes alone take most of the build time.
+# level the testbench classes alone take most of the build time. Each build is
+# shared by every test of its testbench configuration. On the small build's top
+# testbench, these levels took 665 s of core time to build and 407 s to run
+# top_stress_small_1. With every level at -O0 the build took 296 s, but the same
+# run had not finished after 733 s, so the tests' time outweighs the saving.
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_OPT = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 COV_BUILD = $(VSIM_TEST_BUILD) --coverage-line --coverage-user $(COV_OPT) {cover}
