@@ -126,6 +126,7 @@ class Runner:
         self.pending = []
         self.ready = []
         self.slots = run_tests.Slots(args.jobs, args.slots)
+        self.builds_waiting = 0
 
     def say(self, text):
         with self.lock:
@@ -135,7 +136,11 @@ class Runner:
         os.makedirs(group.dir, exist_ok=True)
         cmd = run_tests.fill(template("TCMS_COV_BUILD"), **fields_of(group))
         log_path = os.path.join(group.dir, "build.log")
+        with self.lock:
+            self.builds_waiting += 1
         handle = self.slots.take()
+        with self.lock:
+            self.builds_waiting -= 1
         try:
             self.say(f"BUILD      {os.path.basename(group.dir)} started")
             code, seconds, core = run_logged(cmd, log_path, BUILD_TIMEOUT_S)
@@ -154,9 +159,15 @@ class Runner:
             if group.ok:
                 with self.lock:
                     heapq.heappush(self.ready, (test.lineno, test.name, group, test))
-                self.pending.append(self.run_pool.submit(self.slots.run, self.start_next))
+                self.pending.append(self.run_pool.submit(self.run_after_builds))
             else:
                 self.record(test, False, "build failed", 0.0, 0.0, log_path, None)
+
+    def run_after_builds(self):
+        # Let a waiting build take the next free slot, so that no testbench is built last
+        while self.builds_waiting:
+            time.sleep(run_tests.SLOT_POLL_S)
+        self.slots.run(self.start_next)
 
     def start_next(self):
         # Pick the test once a slot is free, so the earliest in the list goes first
