@@ -22,8 +22,10 @@ TEST_LISTS ?= $(TEST_LIST)
 MUTANT_TABLES ?= dv/mutants/mutants.tsv
 MUTANT_RUNNER := dv/mutants/run_mutants.py
 
-# The proofs take up to three job slots, and one on a machine of two or three cores
+# The proofs take up to three job slots, and one on a machine of two or three cores. Their
+# whole-run limit grows as the job count falls, because each task keeps its own time-out.
 FORMAL_JOBS ?= $(shell jobs=$$(( $(JOBS) / 2 )); echo $$(( jobs < 1 ? 1 : jobs > 3 ? 3 : jobs )))
+FORMAL_LIMIT ?= $(shell echo $$(( 3600 * 3 / $(FORMAL_JOBS) )))
 
 include tools/tools.mk
 include dv/coverage.mk
