@@ -40,13 +40,24 @@ SHORTER_RUNS = {
     "throughput_zipf": ["+updates=40000"],
 }
 
-# Tests that make test runs and coverage does not, each with its reason. The
-# stress tests differ only in their seeds, so coverage keeps the first seed of
-# each build.
-LEFT_OUT = (
-    (r"^top_stress_(large|small)_[2-9]$",
-     "a further seed of the stress test, which the first seed's run covers"),
+# Tests that coverage runs. With coverage on, every test of the large and
+# small builds was run once (the stress test on its first seed of each build),
+# and these tests were then picked by core time to reach every point that the
+# whole list reached, and every cover point in two tests where two reached it.
+# The tests marked sim=verilator are among them, because make ci leaves their
+# Verilator runs to coverage. Every other test runs in make test only.
+COVERAGE_TESTS = (
+    "top_stress_short_reset",
+    "ram_tiles", "ram_flops", "fifo_depth2", "skid", "fifo_ram_tiles", "fifo_ram_flops",
+    "ram_wide_tiles", "hash_large", "drain_small", "reporter_large", "regs_large",
+    "epoch_sources",
+    "top_smoke", "top_gaps_backpressure", "top_saturation", "top_swap_sources",
+    "top_slverr_reset", "top_apb_regs", "top_apb_regs_small", "top_idle",
+    "top_rep_threshold_limits", "top_rep_apply_weight_zero", "top_rep_apply_held",
+    "top_rep_marker_wait_merge", "top_rep_merge_interrupt", "top_rules_drain_responses",
+    "top_rst_clear_restart",
 )
+STRESS_SEED = re.compile(r"^top_stress_(large|small)_[2-9]$")
 
 
 class Group:
@@ -206,15 +217,20 @@ class Runner:
 
 
 def left_out_reason(test):
-    for pattern, reason in LEFT_OUT:
-        if re.search(pattern, test.name):
-            return reason
-    return None
+    if test.name in COVERAGE_TESTS:
+        return None
+    if STRESS_SEED.match(test.name):
+        return "a further seed of the stress test, whose first seed reached no point that the tests of coverage miss"
+    return "every point that it reached is reached by the tests that coverage runs"
 
 
 def select_tests(args):
     """Return the tests to run, the tests left out with their reasons, and list errors."""
     tests, errors = run_tests.read_list(args.lists)
+    names = {t.name for t in tests}
+    if "dv/tests.list" in args.lists:
+        errors += [f"{name} of COVERAGE_TESTS is not in the test list"
+                   for name in COVERAGE_TESTS if name not in names]
     tops = set(args.tops.split())
     builds = set(args.builds.split())
     verilator_left = set(args.verilator_left.split())
