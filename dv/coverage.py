@@ -491,8 +491,10 @@ def main():
             failures.append("no test was selected")
         runner = Runner(args)
         with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as build_pool:
-            # Start the builds with the most tests first, which are the longest
-            ordered = sorted(groups.values(), key=lambda g: len(g.tests), reverse=True)
+            # Start the builds whose tests have the longest time limits first. The top-level
+            # testbench is the longest build, also where only one of its tests runs.
+            ordered = sorted(groups.values(), key=lambda g: sum(t.timeout for t in g.tests),
+                             reverse=True)
             list(build_pool.map(runner.build, ordered))
         for future in runner.pending:
             future.result()
