@@ -7,7 +7,7 @@ Line and branch coverage of the RTL is measured in Verilator, which runs the sam
 Running it
 ==========
 
-Run ``make coverage``. It takes every test of ``dv/tests.list`` whose testbench and build are selected, builds each testbench configuration once with coverage on, runs its tests in parallel in list order, merges their data and prints one line per design file and one per cover point. Each run may take three times the wall-clock limit of its test-list line, because a run with coverage is slower than the simulator's run and shares the machine with the other checks of ``make ci``. It fails when a selected test fails or passes that limit, when the RTL total is below either limit, when a cover point is not hit, or when a waiver no longer matches its line.
+Run ``make coverage``. It takes the tests of ``dv/tests.list`` that the next section names, among those whose testbench and build are selected, builds each testbench configuration once with coverage on, runs its tests in parallel in list order, merges their data and prints one line per design file and one per cover point. Each run may take three times the wall-clock limit of its test-list line, because a run with coverage is slower than the simulator's run and shares the machine with the other checks of ``make ci``. It fails when a selected test fails or passes that limit, when the RTL total is below either limit, when a cover point is not hit, or when a waiver no longer matches its line.
 
 .. list-table::
    :header-rows: 1
@@ -22,9 +22,12 @@ Run ``make coverage``. It takes every test of ``dv/tests.list`` whose testbench 
    * - ``COVERAGE_TOPS``
      - every testbench in ``dv/``
      - Testbench tops whose tests are run
-   * - ``COVERAGE_LIST``
+   * - ``COVERAGE_LISTS``
      - ``dv/tests.list``
-     - Test list
+     - Test lists
+   * - ``ALL_TESTS``
+     - off
+     - Also run the tests that coverage leaves out
    * - ``COVERAGE_WAIVERS``
      - ``dv/coverage_waivers.txt``
      - Exclusions
@@ -40,18 +43,33 @@ Run ``make coverage``. It takes every test of ``dv/tests.list`` whose testbench 
    * - ``JOB_SLOTS``
      - none
      - Folder of job slots shared with the other checks, which ``make ci`` sets
+   * - ``VERILATOR_LEFT``
+     - none
+     - Builds whose Verilator test runs ``make test`` left to coverage, which ``make ci`` sets
 
 The results are left in ``COVERAGE_DIR``: one folder per build under ``builds/``, one log and data file per test under ``tests/``, the merged data in ``merged.dat``, sources annotated by ``verilator_coverage`` under ``annotated/``, and every point that was not reached in ``holes.txt``. The tool commands are the ``COV_*`` variables of the tool include.
 
-A test keeps its seed and plusargs from the list, except the long tests below, which run shorter to save time. Their figures are still printed but are not the measured figures of the specification, which ``make test`` gives.
+Which tests run
+===============
+
+Coverage runs 28 of the tests of ``make test``, because a run with coverage on takes about three times the core time of the simulator's run and most tests reach no point that another test has not reached. To choose them, every test of the large and small builds was run once with coverage on (169 tests in 24 builds, all passing, 12,935 s of core time, with the stress test on its first seed of each build). The tests were then picked by core time until they reached every point that the whole list reached, and every cover point of the test plan in two tests where two tests reach it. ``RequestsTogether_C`` is reached by ``top_swap_sources`` alone. The tests marked ``sim=verilator`` are among them, because ``make ci`` leaves their Verilator runs to coverage. ``make test`` still runs every test at full length, and the figures of the specification come from it.
 
 .. list-table::
    :header-rows: 1
+   :widths: 40 60
 
-   * - Test
-     - Plusargs under coverage
-   * - ``top_throughput_uniform``, ``top_throughput_zipf`` and their small lines
-     - ``+updates=40000``
+   * - Tests
+     - Why they run
+   * - ``ram_tiles``, ``ram_flops``, ``fifo_depth2``, ``skid``, ``fifo_ram_tiles``, ``fifo_ram_flops``, ``ram_wide_tiles``, ``hash_large``, ``drain_small``, ``reporter_large``, ``regs_large``, ``epoch_sources``, ``top_smoke``
+     - Marked ``sim=verilator``, so ``make ci`` runs them in Verilator here
+   * - ``top_gaps_backpressure``, ``top_saturation``, ``top_swap_sources``, ``top_slverr_reset``, ``top_apb_regs``, ``top_apb_regs_small``, ``top_idle``, ``top_stress_short_reset``
+     - Lanes, saturation, swap sources, drain errors, registers on both builds, idle and resets under traffic
+   * - ``top_rep_threshold_limits``, ``top_rep_apply_weight_zero``, ``top_rep_apply_held``, ``top_rep_marker_wait_merge``, ``top_rep_merge_interrupt``, ``top_rules_drain_responses``, ``top_rst_clear_restart``
+     - Reporter, epoch configuration, held swaps, interrupt, drain responses and reset in a drain
+
+Every other test is printed with its reason when the run starts and runs in ``make test`` only. The other four seeds of the stress test on each build were not run with coverage, because their first seeds reached no point that the 28 tests miss. ``ALL_TESTS=1`` runs every test of the selected builds and testbenches, and the throughput tests then run 40,000 updates instead of one million. A new test runs under coverage only once it is added to ``COVERAGE_TESTS`` in ``dv/coverage.py``, which is done when it reaches a point that the others do not.
+
+Under ``make ci``, the tests marked ``sim=verilator`` on the large and small builds run in Verilator only here, with coverage on, so that each testbench configuration is built once. ``make test`` prints each of them as left to coverage, and coverage fails if one of them is not among its selected tests.
 
 A test that is listed as a known issue is run as well. Its data is merged only when it passes, and its failure does not fail the target by itself. A cover point that only such a test reaches is then reported as not hit.
 
@@ -95,7 +113,7 @@ Each line of ``dv/coverage_waivers.txt`` leaves the points of one source line, o
 Results
 =======
 
-The figures below were measured by ``make coverage`` as ``make ci`` runs it, on the RTL, testbenches and test list of version 1.0. The target selected 177 tests in 24 builds (every test of the list except those of the formal build), all of which passed, and took 3,230 s of wall time on eight cores shared with the other checks of ``make ci``.
+The figures below were measured by ``make coverage`` on the RTL, testbenches and test list of version 1.0, with the 28 tests in 14 builds of the section above, all of which passed. The run took 2,584 s of core time and 898 s of wall time on three job slots. The run of every test of the large and small builds, from which the 28 were chosen, reached exactly the same points, and the release run of version 1.0, with 177 tests in 24 builds, gave the same totals.
 
 .. list-table::
    :header-rows: 1
