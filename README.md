@@ -33,13 +33,13 @@ The behaviour at the ports and registers is specified in `doc/interface.rst`. Th
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each build |
-| `make test` | Every test of `dv/tests.list` in the simulator, in parallel |
+| `make lint` | Verilator `-Wall` and slang on each build with its top (`CHECK_PAIRS`) |
+| `make test` | Every test of the test lists (`TEST_LISTS`, by default `dv/tests.list`) in the simulator, in parallel |
 | `make elab` | Synthesis lint of each build: no latch other than the clock-gate cell, no loop, undriven or multiply driven net |
-| `make coverage` | Line, branch and cover-point coverage of the same tests in Verilator |
+| `make coverage` | Line, branch and cover-point coverage in Verilator, of the tests named in the coverage document |
 | `make formal` | SymbiYosys proofs of the update core at the formal build's size |
-| `make mutants` | The mutant table of deliberate test bugs, for the units whose tests pass |
-| `make ci` | lint, test, elab, coverage, mutants and formal side by side on shared job slots, closing with one `N passed, N failed` line |
+| `make mutants` | The mutant tables of deliberate test bugs (`MUTANT_TABLES`), for the units whose tests pass |
+| `make ci` | lint, test, elab, coverage, mutants and formal on job slots shared between them, one per core, closing with one `N passed, N failed` line |
 | `make synth` | Synthesis of the full large build for ASAP7 at 2.5 ns, slow corner |
 | `make pnr` | Layout and equivalence of the large build's units, and the gate-level simulation (`make gatesim`) |
 | `make gatesim` | Synthesis of the small build and its netlist run from unknown state: one top-level test and a reset check |
@@ -113,6 +113,37 @@ One transaction-level reference model (`dv/model`), written from the specificati
 | Gate-level run of the small build's netlist from unknown state at zero delay (`top_smoke_small`, `top_apb_regs_small` and `top_rep_report_backpressure_small`, and a check that every control output is known after reset, on the netlist and on the RTL) | all three tests pass, every control output known after reset on the netlist and on the RTL | `make gatesim` |
 | Murphi models of the pipeline and the epoch handshake (`doc/model_check.rst`) | all four pass | `make model` |
 
+## Continuous integration
+
+`.ci/run` installs the packages on a clean clone and runs `make ci`. Its job slots follow the cores that `nproc` reports, so `taskset` limits them as well. The tests, coverage and mutants share the slots, and the proofs hold up to three of them (one on a machine of two or three cores, which then runs the six proof tasks one after another). Lint and the synthesis lint run beside them. Work that another check already does is not repeated:
+
+- coverage runs the 28 tests that the coverage document (`doc/coverage.rst`) names with its reasons, and builds each testbench configuration once, at the Verilator optimization levels that were chosen from measured build and run times (`tools/tools.mk`);
+- the tests marked `sim=verilator` on the large and small builds run in Verilator under coverage only, and `make test` prints each of them as left to coverage;
+- the mutants start once the tests are done, take each named test's verdict on the unchanged design from that run, and run only the test named in their row;
+- each simulator test runs on one simulation thread and one build thread, to match the one slot that it holds.
+
+`make test` keeps every test at its full length, and a check that passes its time limit fails as before.
+
+The core time of each check (user and system time of the check and all its processes) was measured with the check run alone on two or three job slots of the shared 8-core machine. It depends little on the number of slots or on the load. The first column is the check as version 1.0 ran it.
+
+| Check | Core time before | Core time now | Measured by |
+|---|---|---|---|
+| lint | 29 s | 29 s | `/usr/bin/time make lint` |
+| elab | 3 s | 3 s | `/usr/bin/time make elab` |
+| test | 4,992 s, 191 simulator runs and 14 Verilator runs with their builds | 3,476 s, 191 simulator runs and the formal build's one Verilator run, added up from the runner's core time of each run (4,312 s for `make test` alone, with all 14) | `/usr/bin/time make test JOBS=3`, before with `SIM_THREADS=` |
+| coverage | about 17,300 s, 177 tests in 24 builds (12,935 s measured on 169 of them, and the eight further stress seeds estimated from their first seeds) | 2,584 s, 28 tests in 14 builds | `/usr/bin/time make coverage JOBS=3`, and before the core times that two runs of `make coverage JOBS=3` printed for every test but the further stress seeds, added up |
+| mutants | 778 s, with the named tests also run on the unchanged design and the simulator on one thread | 588 s, less the 190 s of those runs, whose verdicts `make ci` takes from the test run | `/usr/bin/time make mutants JOBS=2 MUTANT_BASELINE=FILE`, with FILE naming only `tcms_update_unit` (about 1 s), so the other seven named tests ran on the unchanged design |
+| formal | 869 s | 869 s, unchanged | `/usr/bin/time make formal FORMAL_JOBS=3` |
+| stateful stage's lint, test, elab and mutants | none | 900 s budgeted, not yet measured | |
+| Total | about 24,000 s (400 minutes) | 8,449 s (141 minutes), with the stage's budget | |
+
+The wall times are projected from these totals by dividing by the number of cores, which assumes that the slots stay busy. On 2 cores that gives about 70 minutes, within the 100 required. The proofs then hold one of the two slots for their 869 s, and the two top-level coverage builds take about 630 s of core time each on up to four compiler jobs. The core times were measured on a shared machine, and the same coverage runs took up to a fifth more core time under a heavier load, which still leaves the projection well within the limit. On 8 cores the total gives about 18 minutes. The longest chains there, the large build's coverage build followed by its longest test (`top_swap_sources`, 181 s of core time) and the proofs' longest task, are shorter than that, so about 18 to 21 minutes are expected against the 30 aimed at.
+
+| Full `.ci/run` | Wall time |
+|---|---|
+| 8 cores | not yet measured |
+| 2 cores (`taskset -c 0,1 bash .ci/run`) | not yet measured |
+
 ## Known issues
 
 These are the open points as of this version, each with its reason.
@@ -128,6 +159,7 @@ These are the open points as of this version, each with its reason.
 - A write that clears `REPORTS` or `FOLDS` in the cycle in which a report is queued or a fold is made is not checked, because that cycle is not visible at the ports. The 32-bit wrap of the RC counters is checked in the register unit test only, by forcing the counter near its limit.
 - The interface does not give the cycle in which `STATUS.ACTIVE_COPY` changes after a marker, or what a change of `CTRL.TICK_EN` within the three cycles between a tick edge and its request does. The tests avoid both.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
-- Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`. `make coverage` builds and runs the rest in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
-- `make ci` took 54 minutes (3,231 s) on 8 cores in its last full run, which ended `215 passed, 0 failed`, against the half hour aimed at. Its checks run side by side on shared job slots, and coverage sets the wall time: its two top-level builds share the cores with the test step for their first half hour, and the large build's five stress tests then run for about 11 minutes each.
+- Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`, and `make ci` leaves that run to coverage. `make coverage` builds and runs the rest of its tests in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
+- The wall times of `make ci` on 8 and 2 cores given under Continuous integration are projected from the core time of each check, not measured on a full run. The projections (about 70 minutes on 2 cores and 18 on 8) count the stateful stage's checks at a budget of 900 s. The last full run of version 1.0's form took 54 minutes (3,231 s) on 8 cores.
+- Coverage runs 28 chosen tests, so a change to the RTL or the tests can leave a point that only a left-out test reaches, which then fails `make coverage` until that test is added to its list. `RequestsTogether_C` is reached by one test only (`top_swap_sources`).
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
