@@ -83,7 +83,7 @@ test:
 	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --build-dir $(BUILD)/tests --jobs $(JOBS) \
 	  $(if $(ONLY),--only '$(ONLY)') $(if $(TEST_COUNTS),--counts $(TEST_COUNTS)) \
 	  $(if $(TEST_RESULTS),--results $(TEST_RESULTS)) \
-	  $(if $(VERILATOR_LEFT),--verilator-left '$(VERILATOR_LEFT)') \
+	  $(if $(VERILATOR_LEFT),--verilator-left '$(VERILATOR_LEFT)' --verilator-left-lists '$(COVERAGE_LISTS)') \
 	  $(if $(JOB_SLOTS),--slots $(JOB_SLOTS))
 
 elab:

@@ -268,6 +268,9 @@ def main():
     parser.add_argument("--slots", help="folder of job slots shared with other runners")
     parser.add_argument("--verilator-left", default="",
                         help="builds whose Verilator runs are left to make coverage, space separated")
+    parser.add_argument("--verilator-left-lists", default="",
+                        help="test lists that make coverage reads, space separated; only their "
+                             "Verilator runs are left to it (default every list)")
     args = parser.parse_args()
     lists = args.lists or ["dv/tests.list"]
 
@@ -277,9 +280,9 @@ def main():
     if args.only:
         tests = [t for t in tests if re.search(args.only, t.name)]
     left_builds = set(args.verilator_left.split())
-    left = [t for t in tests if t.verilator and t.build in left_builds]
-    runs = [(t, "sim") for t in tests] + \
-        [(t, "vsim") for t in tests if t.verilator and t.build not in left_builds]
+    left_lists = set(args.verilator_left_lists.split()) or set(lists)
+    left = [t for t in tests if t.verilator and t.build in left_builds and t.list_path in left_lists]
+    runs = [(t, "sim") for t in tests] + [(t, "vsim") for t in tests if t.verilator and t not in left]
     print(f"Running {len(runs)} tests from {' '.join(lists)} on {args.jobs} jobs", flush=True)
     for test in left:
         print(f"{'LEFT':10s} {test.name + '.verilator':32s} runs in make coverage, "
