@@ -12,7 +12,10 @@ LINT_SLANG = $(SLANG) --quiet -Werror -f $(1) -f rtl/sim_models.f --top $(2)
 # Simulator. The test runner fills the fields in braces for each test.
 SIM ?= poppy
 ZLIB_LIB := $(basename $(shell $(CC) -print-file-name=libz.so))
-SIM_TEST = $(SIM) sim --timescale 1ns/1ps -f {design} -f {models} -f {tb} --top {top} --seed {seed} {params} {init} {c} {plusargs}
+# Each test holds one job slot, so it runs on one simulation and one build thread. With the
+# simulator's default threads a short top-level test took 31 s of core time against 14 s.
+SIM_THREADS ?= --threads 1 --build-threads 1
+SIM_TEST = $(SIM) sim --timescale 1ns/1ps $(SIM_THREADS) -f {design} -f {models} -f {tb} --top {top} --seed {seed} {params} {init} {c} {plusargs}
 SIM_TEST_PARAM = -G{name}={value}
 SIM_TEST_INIT = --two-state=random:{seed} --two-state-module {module}
 SIM_TEST_C = {file} -sv_lib $(ZLIB_LIB)
@@ -51,7 +54,11 @@ EQUIV ?= eqcheck
 # Coverage runs of the same testbenches. The coverage script fills the fields
 # in braces: {cover} is the cover point file, {data} one test's data file.
 # The run-once code is compiled without optimization, because at the default
-# level the testbench classes alone take most of the build time.
+# level the testbench classes alone take most of the build time. Each build is
+# shared by every test of its testbench configuration. On the small build's top
+# testbench, these levels took 665 s of core time to build and 407 s to run
+# top_stress_small_1. With every level at -O0 the build took 296 s, but the same
+# run had not finished after 733 s, so the tests' time outweighs the saving.
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_OPT = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 COV_BUILD = $(VSIM_TEST_BUILD) --coverage-line --coverage-user $(COV_OPT) {cover}
