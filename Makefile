@@ -13,13 +13,17 @@ BUILDS := large small formal
 # Lint and elaborate each build with its top, given as BUILD:TOP pairs. Each pair reads
 # rtl/tcms_BUILD.f.
 LINT_TOP ?= tcms_top
-CHECK_PAIRS ?= $(foreach build,$(BUILDS),$(build):$(LINT_TOP))
+SALU_BUILDS := salu_large salu_small salu_formal
+CHECK_PAIRS ?= $(foreach build,$(BUILDS),$(build):$(LINT_TOP)) \
+  $(foreach build,$(SALU_BUILDS),$(build):tcms_salu_top)
 CLOCK_GATE_MODULE := $(if $(wildcard rtl/tcms_clock_gate.sv),tcms_clock_gate)
 
-# Test lists of make test and tables of make mutants
+# Test lists of make test and tables of make mutants: the sketch's and the stateful
+# stage's. TEST_LIST=FILE alone still runs one list.
 TEST_LIST ?= dv/tests.list
-TEST_LISTS ?= $(TEST_LIST)
-MUTANT_TABLES ?= dv/mutants/mutants.tsv
+SALU_TEST_LIST := dv/salu/tests.list
+TEST_LISTS ?= $(if $(filter command line,$(origin TEST_LIST)),$(TEST_LIST),$(TEST_LIST) $(SALU_TEST_LIST))
+MUTANT_TABLES ?= dv/mutants/mutants.tsv dv/salu/mutants.tsv
 MUTANT_RUNNER := dv/mutants/run_mutants.py
 
 # The proofs take up to three job slots, and one on a machine of two or three cores. Their
