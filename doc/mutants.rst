@@ -192,3 +192,59 @@ A row whose note begins with ``equivalent:`` needs a proof in ``dv/mutants/proof
 .. code-block:: sh
 
    sby -f -d build/proofs/m31_large dv/mutants/proofs/m31.sby large
+
+Stateful stage
+==============
+
+The stateful stage has a table of its own, ``dv/salu/mutants.tsv``, drawn by the same script with ``--block salu`` from the stage's units and a random source of its own, ``dv/salu/mutants_seed.bin`` (64 KiB of random bytes that never change). A drawn line must still elaborate in the stage's large build. Its ids start with ``s``, and ``make mutants`` runs it beside the sketch's table, with the tests of ``dv/salu/tests.list``. The 30 rows were drawn once, after every unit of the stage existed and its tests passed, and committed before the first run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Test that should catch a fault
+     - Rows
+     - Killed
+   * - Decode
+     - ``rtl/salu/tcms_salu_decode.sv``
+     - ``salu_random_dense_small_1``
+     - 7
+     - 7
+   * - Hazard
+     - ``rtl/salu/tcms_salu_hazard.sv``
+     - ``salu_target_reads_writes_small``
+     - 1
+     - 1
+   * - Execute
+     - ``rtl/salu/tcms_salu_execute.sv``
+     - ``salu_random_dense_small_1``
+     - 6
+     - 6
+   * - ALU datapath
+     - ``rtl/salu/tcms_salu_alu.sv``, ``rtl/salu/tcms_salu_result.sv``
+     - ``salu_alu_small``
+     - 8
+     - 8
+   * - Array
+     - ``rtl/salu/tcms_salu_array.sv``
+     - ``salu_random_dense_small_1``
+     - 0
+     - 0
+   * - Access
+     - ``rtl/salu/tcms_salu_access.sv``
+     - ``salu_bubbles_small``
+     - 1
+     - 1
+   * - Registers
+     - ``rtl/salu/tcms_salu_regs.sv``
+     - ``salu_registers_small``
+     - 7
+     - 7
+   * - Top
+     - ``rtl/salu/tcms_salu_top.sv``
+     - ``salu_random_dense_small_1``
+     - 0
+     - 0
+
+The outcomes were recorded by ``run_mutants.py --record`` on the table as it stands: all 30 rows are killed, none survived and none is waived. The array and the top have no row in this draw.
