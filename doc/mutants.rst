@@ -4,7 +4,7 @@ Mutant testing
 
 The mutants are deliberate test bugs. Each one is a single changed line of a unit's RTL, and it exists only to show that the unit's test notices the change. A mutant is applied to a copy of ``rtl/`` and ``dv/`` in the build folder and never to the design itself, and no switch in the product turns one on.
 
-All mutants are kept in one table, ``dv/mutants/mutants.tsv``. Each row gives the unit, the file and line, the class (control or data), the operator, the old and the new text of the line, the test that should catch the fault, and the outcome of the last recorded run. The note column holds a waiver or an equivalence proof where a mutant survives.
+The sketch's mutants are kept in one table, ``dv/mutants/mutants.tsv``, and the stateful stage's in a table of their own (see the last section). Each row gives the unit, the file and line, the class (control or data), the operator, the old and the new text of the line, the test that should catch the fault, and the outcome of the last recorded run. The note column holds a waiver or an equivalence proof where a mutant survives.
 
 Running the mutants
 ===================
