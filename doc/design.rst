@@ -431,7 +431,7 @@ The report filter (``FilterEntries`` keys of 128 bits) stays in flops, although 
 Clock gating of the queues
 --------------------------
 
-Every FIFO entry of ``tcms_fifo``, both data registers of ``tcms_skid``, and the head buffer and the flop words of ``tcms_fifo_ram`` and ``tcms_ram_1r1w_wide`` are clocked through their own ``tcms_clock_gate``. The gate's enable is the register's write enable, and the register still holds that enable itself (``tcms_pipe_reg``), so the function never depends on the gate. ``test_en_i`` is tied to 0 because the block has no scan. Pointers, counts and valid bits stay on the free-running clock. A queue entry therefore sees the clock only in the cycle it is written, which is once per update for the key FIFO and the issue queue.
+Every FIFO entry of ``tcms_fifo``, both data registers of ``tcms_skid``, and the head buffer and the flop words of ``tcms_fifo_ram`` and ``tcms_ram_1r1w_wide`` are clocked through their own ``tcms_clock_gate``. The gate's enable is the register's write enable, and the register still holds that enable itself (``tcms_pipe_reg``), so the function never depends on the gate. Each wrapper passes its ``test_en_i`` input to its gates. Pointers, counts and valid bits stay on the free-running clock. A queue entry therefore sees the clock only in the cycle it is written, which is once per update for the key FIFO and the issue queue.
 
 Epochs
 ======
@@ -585,11 +585,11 @@ Each wide register group is clocked through its own ``tcms_clock_gate``, which c
 
 Every gated register keeps its own enable (``if (en) q <= d``), and the enable of its gate is that enable or the OR of the enables of the registers it clocks. A gate therefore removes only edges on which its registers would hold anyway, so the function of the design never depends on the gate. When you add a register to a gated group, OR its enable into the gate's enable.
 
-The test enable of every gate (``test_en_i``) is tied to 0, because the block has no scan chain.
+The test enable of every gate (``test_en_i``) comes from the port ``test_en_i`` of ``tcms_top``, through every unit and wrapper that holds a gate. Scan insertion raises it in shift mode, so the shift clock reaches the gated registers. Because every gated register still tests its own enable, the function is the same with the test enable high, which ``top_scan_enable`` and ``top_scan_enable_small`` check against the reference model.
 
 The gated clocks are formed from ``clk_i`` by continuous logic only, so a gated register samples the value that a register on ``clk_i`` held before the edge. The simulation model (``rtl/model/ICGx1_ASAP7_75t_R.sv``) is a latch and an AND. The formal proofs read ``formal/ICGx1_ASAP7_75t_R.sv`` instead, which passes the clock through. That is sound because the proof engine clocks every register in every step and every gated register still tests its own enable.
 
-Synthesis keeps the instantiated gates although the platform's list of cells not to use bars clock gates from its own mapping, and it times each gate's enable against the rising edge of ``clk_i`` (clock-gating setup check). The large build holds 427 gates in these groups and 55 in the queue storage, 482 in all after synthesis removes the intake skid register's gate, whose enable is constant 0 because nothing stalls the skid's output. Their enables meet the clock-gating check with margin (see "Clocking and timing"). ``top_idle`` checks that no gate enable is high from 32 cycles after the last activity, beside the RAM and register enables.
+Synthesis keeps the instantiated gates although the platform's list of cells not to use bars clock gates from its own mapping, and it times each gate's enable against the rising edge of ``clk_i`` (clock-gating setup check). The large build holds 427 gates in these groups and 55 in the queue storage, 482 in all after synthesis removes the intake skid register's gate, whose enable is constant 0 because nothing stalls the skid's output. Their enables meet the clock-gating check with margin (see "Clocking and timing"). ``top_idle`` holds ``test_en_i`` low and checks that no gate enable or test enable is high from 32 cycles after the last activity, beside the RAM and register enables.
 
 Clocking and timing
 ===================
@@ -634,7 +634,7 @@ Shared wrappers
      - Behaviour and users
    * - ``tcms_clock_gate``
      - none
-     - Clock gate with enable ``en_i`` and test enable ``test_en_i`` (tied to 0), mapped to ``ICGx1_ASAP7_75t_R``. Every gated register group and the queue storage.
+     - Clock gate with enable ``en_i`` and test enable ``test_en_i``, mapped to ``ICGx1_ASAP7_75t_R``. Every gated register group and the queue storage.
    * - ``tcms_pipe_reg``
      - ``T``
      - Register with enable ``en_i`` and no reset. Every datapath register, the cache ways, the filter keys and the FIFO entries.

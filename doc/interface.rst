@@ -58,6 +58,10 @@ All ports are synchronous to ``clk_i`` except ``rst_ni`` (asynchronous assertion
      - in
      - 1
      - Active-low reset, asserted asynchronously, released synchronously by the integrator
+   * - ``test_en_i``
+     - in
+     - 1
+     - Scan test enable; must be low in functional operation (see Test enable)
    * - ``s_axis_tvalid_i``
      - in
      - L
@@ -471,6 +475,11 @@ The block has one clock and one reset. The reset is asynchronous, and a low puls
 
 After ``rst_ni`` rises, the block clears both copies of the counters, which takes 128 cycles plus a few. ``STATUS.CLEARING`` is 1 meanwhile. The registers answer from the first cycle after reset, and ``s_axis_tready_o`` stays low until the clear has finished and you set ``CTRL.ENABLE``. Swap requests during the clear are held, and a held swap takes its marker in the first cycle after the clear, ahead of any update, so epoch 0 then counts nothing. The first epoch after reset is epoch 0 and starts with all counters at zero.
 
+Test enable
+===========
+
+``test_en_i`` opens every clock gate of the block, so that scan insertion can shift through the gated registers. Tie it low, or drive it low from the test controller, in functional operation. While it is high every gated register is clocked in every cycle. Every gated register also keeps its own load enable, so the behaviour at the ports and registers is unchanged, and the only difference is the clock power of the gated groups. The idle figure below holds only with ``test_en_i`` low.
+
 Where requests meet
 ===================
 
@@ -503,7 +512,7 @@ Where requests meet
 Measured figures
 ================
 
-The testbench measures these figures exactly as defined here. Every SRAM access goes through one of two RAM wrappers, ``tcms_ram_1r1w`` for the counters (ports ``re_i``, ``we_i``, ``wdata_i``, ``clr_i``) and ``tcms_ram_1r1w_wide`` for the report FIFO (ports ``re_i``, ``we_i``). Every datapath pipeline register goes through ``tcms_pipe_reg`` (port ``en_i``) and every clock gate through ``tcms_clock_gate`` (port ``en_i``), so a testbench can count their enables by binding to these modules without knowing the rest of the design. The report FIFO's RAM enables count toward the idle figure only.
+The testbench measures these figures exactly as defined here. Every SRAM access goes through one of two RAM wrappers, ``tcms_ram_1r1w`` for the counters (ports ``re_i``, ``we_i``, ``wdata_i``, ``clr_i``) and ``tcms_ram_1r1w_wide`` for the report FIFO (ports ``re_i``, ``we_i``). Every datapath pipeline register goes through ``tcms_pipe_reg`` (port ``en_i``) and every clock gate through ``tcms_clock_gate`` (ports ``en_i`` and ``test_en_i``), so a testbench can count their enables by binding to these modules without knowing the rest of the design. The report FIFO's RAM enables count toward the idle figure only.
 
 .. list-table::
    :header-rows: 1
@@ -518,7 +527,7 @@ The testbench measures these figures exactly as defined here. Every SRAM access 
      - RAM wrapper write enables that write a nonzero value into a written half (only the drain and the clear write zeros), counted from reset until the drain that follows the workload has ended, divided by the updates accepted in that one epoch
      - Large at most 2.0 on the Zipf workload
    * - Idle
-     - From 32 cycles after the latest of the last acceptance, the last report transfer, the last drain write response and the last ``CMD.APPLY`` that took effect at once, with no swap requested, no RAM wrapper enable (read, write or clear), no ``tcms_pipe_reg`` enable and no clock-gate enable in any cycle
+     - From 32 cycles after the latest of the last acceptance, the last report transfer, the last drain write response and the last ``CMD.APPLY`` that took effect at once, with no swap requested, no RAM wrapper enable (read, write or clear), no ``tcms_pipe_reg`` enable and no clock-gate enable (``en_i`` or ``test_en_i``) in any cycle, with ``test_en_i`` low
      - Holds, also after a timer swap while idle
    * - Drain cycles
      - From the first ``m_axi_awvalid_o`` of a drain to the handshake of its last write response, with 200 ns response latency and no backpressure

@@ -371,6 +371,11 @@ The testbench places a marker at the first cycle with ``s_axis_tready_o`` low on
 
 ``top_stress_short_reset`` is the reduced case of a reset that is low across one clock edge while updates stream in.
 
+Test enable
+===========
+
+``top_scan_enable`` and ``top_scan_enable_small`` hold ``test_en_i`` high from the first reset on and run the random rounds of ``top_random_mix`` (gaps, report backpressure, memory latency and errors, configuration changes, swaps and drains). Every drained image, report and estimate is compared with the reference model, as in the other tests. The probe bound to ``tcms_clock_gate`` also counts the cycles in which each gate sees its test enable high, and the test fails unless every gate saw it in every cycle. Every other test holds ``test_en_i`` low, and ``top_idle`` counts a high test enable at any gate as a gate enable. Like the ``top_rep_*`` tests, these add no cover points.
+
 Measured figures
 ================
 

@@ -89,6 +89,7 @@ module tcms_core_formal
   tcms_core u_core (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
+      .test_en_i         (1'b0),
       .beat_i            (beat),
       .iq_free_o         (iq_free),
       .result_o          (result),

@@ -12,6 +12,7 @@ module tcms_bank
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic                          test_en_i,
     // Update access at R1
     input  logic                          access_i,
     input  logic                          read_i,
@@ -105,7 +106,7 @@ module tcms_bank
     tcms_clock_gate u_way_gate (
         .clk_i    (clk_i),
         .en_i     (way_en[w]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (way_clk)
     );
 

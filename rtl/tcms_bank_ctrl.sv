@@ -12,6 +12,7 @@ module tcms_bank_ctrl
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
+    input  logic                                               test_en_i,
     // Update pipeline
     input  issue_t    [       NumSlots-1:0]                    issue_i,
     output issue_t    [       NumSlots-1:0]                    a_issue_o,
@@ -117,7 +118,7 @@ module tcms_bank_ctrl
     tcms_clock_gate u_r2_gate (
         .clk_i    (clk_i),
         .en_i     (r2_en[s]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (r2_clk[s])
     );
 
@@ -224,6 +225,7 @@ module tcms_bank_ctrl
       tcms_bank u_bank (
           .clk_i             (clk_i),
           .rst_ni            (rst_ni),
+          .test_en_i         (test_en_i),
           .access_i          (access),
           .read_i            (read),
           .copy_i            (copy),
@@ -293,7 +295,7 @@ module tcms_bank_ctrl
     tcms_clock_gate u_a_gate (
         .clk_i    (clk_i),
         .en_i     (a_en[s]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (a_clk[s])
     );
 

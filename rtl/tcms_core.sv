@@ -8,6 +8,7 @@ module tcms_core
 (
     input  logic                                                          clk_i,
     input  logic                                                          rst_ni,
+    input  logic                                                          test_en_i,
     // Issue queue
     input  hash_beat_t                                                    beat_i,
     output logic       [$clog2(IssueQueueDepth+1)-1:0]                    iq_free_o,
@@ -45,6 +46,7 @@ module tcms_core
   tcms_scoreboard u_scoreboard (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .test_en_i       (test_en_i),
       .beat_i          (beat_i),
       .iq_free_o       (iq_free_o),
       .issue_o         (issue),
@@ -62,6 +64,7 @@ module tcms_core
   tcms_bank_ctrl u_bank_ctrl (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .test_en_i         (test_en_i),
       .issue_i           (issue),
       .a_issue_o         (a_issue),
       .a_read_o          (a_read),
@@ -81,6 +84,7 @@ module tcms_core
   tcms_update u_update (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .test_en_i       (test_en_i),
       .a_issue_i       (a_issue),
       .a_read_i        (a_read),
       .a_group_weight_i(a_group_weight),

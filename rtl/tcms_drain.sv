@@ -16,6 +16,7 @@ module tcms_drain
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
+    input  logic                                               test_en_i,
     input  logic                                               drain_start_i,
     input  logic      [   AxiAddrWidth-1:0]                    base_i,
     output drain_rd_t                                          drain_rd_o,
@@ -275,7 +276,7 @@ module tcms_drain
     tcms_clock_gate u_hold_gate (
         .clk_i    (clk_i),
         .en_i     (hold_en[g]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (hold_clk)
     );
 
@@ -346,6 +347,7 @@ module tcms_drain
   ) u_write_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .test_en_i   (test_en_i),
       .push_i      (fifo_push),
       .push_data_i (fifo_push_data),
       .pop_i       (fifo_pop),

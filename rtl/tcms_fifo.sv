@@ -8,6 +8,7 @@ module tcms_fifo #(
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    input  logic                   test_en_i,
     input  logic [            1:0] push_i,
     input  T                       push_data_i [2],
     input  logic [            1:0] pop_i,
@@ -75,7 +76,7 @@ module tcms_fifo #(
     tcms_clock_gate u_entry_gate (
         .clk_i    (clk_i),
         .en_i     (entry_en[i]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (entry_clk[i])
     );
 

@@ -9,6 +9,7 @@ module tcms_fifo_ram #(
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    input  logic                   test_en_i,
     input  logic [            1:0] push_i,
     input  T                       push_data_i [2],
     input  logic                   pop_i,
@@ -110,6 +111,7 @@ module tcms_fifo_ram #(
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
+        .test_en_i (test_en_i),
         .re_i   (bank_re[bank]),
         .raddr_i(bank_addr_t'(ram_read_ptr_q >> 1)),
         .rdata_o(bank_rdata[bank]),
@@ -137,7 +139,7 @@ module tcms_fifo_ram #(
     tcms_clock_gate u_buffer_gate (
         .clk_i    (clk_i),
         .en_i     (buffer_en[i]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (buffer_clk[i])
     );
 

@@ -8,6 +8,7 @@ module tcms_hash
 (
     input  logic         clk_i,
     input  logic         rst_ni,
+    input  logic         test_en_i,
     input  intake_beat_t beat_i,
     // Only the seeds of the staged set are used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -138,7 +139,7 @@ module tcms_hash
   tcms_clock_gate u_s1_gate (
       .clk_i    (clk_i),
       .en_i     (s1_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (s1_clk)
   );
 
@@ -158,7 +159,7 @@ module tcms_hash
   tcms_clock_gate u_seed_gate (
       .clk_i    (clk_i),
       .en_i     (seed_load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (seed_clk)
   );
 
@@ -195,7 +196,7 @@ module tcms_hash
   tcms_clock_gate u_s2_gate (
       .clk_i    (clk_i),
       .en_i     (s2_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (s2_clk)
   );
 

@@ -9,6 +9,7 @@ module tcms_intake
 (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
+    input  logic                                         test_en_i,
     // Update streams
     input  logic         [                 NumLanes-1:0] s_axis_tvalid_i,
     output logic         [                 NumLanes-1:0] s_axis_tready_o,
@@ -108,6 +109,7 @@ module tcms_intake
   ) u_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
       .in_valid_i (in_valid),
       .in_ready_o (skid_in_ready),
       .in_data_i  (in_beat),
@@ -177,6 +179,7 @@ module tcms_intake
   ) u_key_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .test_en_i   (test_en_i),
       .push_i      (key_push),
       .push_data_i (key_push_data),
       .pop_i       (key_pop_i),

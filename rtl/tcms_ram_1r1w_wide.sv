@@ -10,6 +10,10 @@ module tcms_ram_1r1w_wide #(
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
+    // Drives the gates of the flop build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                 test_en_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 re_i,
     input  logic [AddrWidth-1:0] raddr_i,
     output logic [    Width-1:0] rdata_o,
@@ -111,7 +115,7 @@ module tcms_ram_1r1w_wide #(
       tcms_clock_gate u_word_gate (
           .clk_i    (clk_i),
           .en_i     (word_en),
-          .test_en_i(1'b0),
+          .test_en_i(test_en_i),
           .clk_o    (word_clk)
       );
 
@@ -129,7 +133,7 @@ module tcms_ram_1r1w_wide #(
     tcms_clock_gate u_read_gate (
         .clk_i    (clk_i),
         .en_i     (re_i),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (read_clk)
     );
 

@@ -8,6 +8,7 @@ module tcms_reporter
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic                     test_en_i,
     // Results from the update core, slot 0 older
     input  result_t                  result_i,
     // Key FIFO heads in acceptance order
@@ -197,7 +198,7 @@ module tcms_reporter
   tcms_clock_gate u_lookup_gate (
       .clk_i    (clk_i),
       .en_i     (lookup_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (lookup_clk)
   );
 
@@ -248,7 +249,7 @@ module tcms_reporter
   tcms_clock_gate u_decide_gate (
       .clk_i    (clk_i),
       .en_i     (decide_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (decide_clk)
   );
 
@@ -316,7 +317,7 @@ module tcms_reporter
     tcms_clock_gate u_key_gate (
         .clk_i    (clk_i),
         .en_i     (filter_write[entry]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (key_clk)
     );
 
@@ -390,6 +391,7 @@ module tcms_reporter
   ) u_report_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .test_en_i   (test_en_i),
       .push_i      (report_push),
       .push_data_i (report_data),
       .pop_i       (report_pop),

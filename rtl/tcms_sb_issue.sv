@@ -9,6 +9,7 @@ module tcms_sb_issue
 (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
+    input  logic                                          test_en_i,
     // Candidates and their match results
     input  iq_entry_t     [   NumSlots-1:0]               head_i,
     input  match_t        [   NumSlots-1:0]               match_i,
@@ -252,7 +253,7 @@ module tcms_sb_issue
     tcms_clock_gate u_issue_gate (
         .clk_i    (clk_i),
         .en_i     (issue_en[c]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (issue_clk[c])
     );
 
@@ -311,7 +312,7 @@ module tcms_sb_issue
       tcms_clock_gate u_sum_gate (
           .clk_i    (clk_i),
           .en_i     (sum_en[d][s]),
-          .test_en_i(1'b0),
+          .test_en_i(test_en_i),
           .clk_o    (sum_clk)
       );
 
@@ -350,7 +351,7 @@ module tcms_sb_issue
       tcms_clock_gate u_record_gate (
           .clk_i    (clk_i),
           .en_i     (flags_q[d-1][s].writer),
-          .test_en_i(1'b0),
+          .test_en_i(test_en_i),
           .clk_o    (record_clk)
       );
 

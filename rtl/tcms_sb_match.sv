@@ -9,6 +9,7 @@ module tcms_sb_match
 (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
+    input  logic                                             test_en_i,
     // Queue head and its tag lookups
     input  iq_entry_t     [LookaheadDepth-1:0]               window_i,
     input  window_count_t                                    window_count_i,
@@ -280,7 +281,7 @@ module tcms_sb_match
     tcms_clock_gate u_match_gate (
         .clk_i    (clk_i),
         .en_i     (match_valid_d[p]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (match_clk)
     );
 

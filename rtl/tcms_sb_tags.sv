@@ -9,6 +9,7 @@ module tcms_sb_tags
 (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
+    input  logic                                                test_en_i,
     // Lookups for the queue head
     input  tuple_t        [LookaheadDepth-1:0]                  lookup_tuple_i,
     input  tuple_banks_t  [LookaheadDepth-1:0]                  lookup_bank_i,
@@ -213,7 +214,7 @@ module tcms_sb_tags
       tcms_clock_gate u_word_gate (
           .clk_i    (clk_i),
           .en_i     (word_en[r][b]),
-          .test_en_i(1'b0),
+          .test_en_i(test_en_i),
           .clk_o    (word_clk)
       );
 

@@ -9,6 +9,7 @@ module tcms_scoreboard
 (
     input  logic                                                           clk_i,
     input  logic                                                           rst_ni,
+    input  logic                                                           test_en_i,
     // Issue queue
     input  hash_beat_t                                                     beat_i,
     output logic          [$clog2(IssueQueueDepth+1)-1:0]                  iq_free_o,
@@ -109,6 +110,7 @@ module tcms_scoreboard
   ) u_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .test_en_i   (test_en_i),
       .push_i      (push),
       .push_data_i (push_data),
       .pop_i       (pop),
@@ -183,7 +185,7 @@ module tcms_scoreboard
     tcms_clock_gate u_entry_gate (
         .clk_i    (clk_i),
         .en_i     (window_en[p]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (entry_clk)
     );
 
@@ -228,6 +230,7 @@ module tcms_scoreboard
   tcms_sb_tags u_tags (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .test_en_i     (test_en_i),
       .lookup_tuple_i(lookahead_tuple),
       .lookup_bank_i (lookahead_bank),
       .lookup_o      (lookup),
@@ -245,6 +248,7 @@ module tcms_scoreboard
   tcms_sb_match u_match (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .test_en_i     (test_en_i),
       .window_i      (lookahead),
       .window_count_i(window_count_q),
       .lookup_i      (lookup),
@@ -263,6 +267,7 @@ module tcms_scoreboard
   tcms_sb_issue u_issue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .test_en_i       (test_en_i),
       .head_i          (head),
       .match_i         (match),
       .match_valid_i   (match_valid),

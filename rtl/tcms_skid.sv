@@ -7,6 +7,7 @@ module tcms_skid #(
 ) (
     input  logic clk_i,
     input  logic rst_ni,
+    input  logic test_en_i,
     input  logic in_valid_i,
     output logic in_ready_o,
     input  T     in_data_i,
@@ -54,14 +55,14 @@ module tcms_skid #(
   tcms_clock_gate u_out_gate (
       .clk_i    (clk_i),
       .en_i     (out_data_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (out_data_clk)
   );
 
   tcms_clock_gate u_skid_gate (
       .clk_i    (clk_i),
       .en_i     (skid_data_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (skid_data_clk)
   );
 

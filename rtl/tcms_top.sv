@@ -20,6 +20,7 @@ module tcms_top
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
+    input  logic                                         test_en_i,
     // Update streams
     input  logic [     NumLanes-1:0]                     s_axis_tvalid_i,
     output logic [     NumLanes-1:0]                     s_axis_tready_o,
@@ -144,6 +145,7 @@ module tcms_top
   tcms_intake u_intake (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (test_en_i),
       .s_axis_tvalid_i(s_axis_tvalid_i),
       .s_axis_tready_o(s_axis_tready_o),
       .s_axis_tdata_i (lane_key),
@@ -166,6 +168,7 @@ module tcms_top
   tcms_hash u_hash (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_en_i  (test_en_i),
       .beat_i     (intake_beat),
       .epoch_cfg_i(epoch_cfg),
       .cfg_load_i (cfg_load),
@@ -175,6 +178,7 @@ module tcms_top
   tcms_core u_core (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .test_en_i         (test_en_i),
       .beat_i            (hash_beat),
       .iq_free_o         (iq_free),
       .result_o          (result),
@@ -220,6 +224,7 @@ module tcms_top
   tcms_drain u_drain (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .test_en_i         (test_en_i),
       .drain_start_i     (drain_start),
       .base_i            (drain_base),
       .drain_rd_o        (drain_rd),
@@ -257,6 +262,7 @@ module tcms_top
   tcms_reporter u_reporter (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (test_en_i),
       .result_i       (result),
       .key_head_i     (key_head),
       .key_valid_i    (key_valid),

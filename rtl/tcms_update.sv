@@ -8,6 +8,7 @@ module tcms_update
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic                         test_en_i,
     // Stage A
     input  issue_t        [NumSlots-1:0] a_issue_i,
     input  read_t         [NumSlots-1:0] a_read_i,
@@ -182,7 +183,7 @@ module tcms_update
     tcms_clock_gate u_b_gate (
         .clk_i    (clk_i),
         .en_i     (b_en[s]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (b_clk[s])
     );
 
@@ -255,7 +256,7 @@ module tcms_update
     tcms_clock_gate u_c_gate (
         .clk_i    (clk_i),
         .en_i     (c_en[s]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (c_clk[s])
     );
 
@@ -301,7 +302,7 @@ module tcms_update
     tcms_clock_gate u_h1_gate (
         .clk_i    (clk_i),
         .en_i     (h1_en[s]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (h1_clk[s])
     );
 
@@ -326,7 +327,7 @@ module tcms_update
     tcms_clock_gate u_h2_gate (
         .clk_i    (clk_i),
         .en_i     (h1_valid_q[s]),
-        .test_en_i(1'b0),
+        .test_en_i(test_en_i),
         .clk_o    (h2_clk[s])
     );
 

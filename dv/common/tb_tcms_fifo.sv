@@ -25,6 +25,7 @@ module tb_tcms_fifo #(
   ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .test_en_i   (1'b0),
       .push_i      (push),
       .push_data_i (push_data),
       .pop_i       (pop),

@@ -28,6 +28,7 @@ module tb_tcms_ram_1r1w_wide #(
   ) u_dut (
       .clk_i  (clk),
       .rst_ni (rst_n),
+      .test_en_i (1'b0),
       .re_i   (re),
       .raddr_i(raddr),
       .rdata_o(rdata),

@@ -22,6 +22,7 @@ module tb_tcms_skid;
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .test_en_i  (1'b0),
       .in_valid_i (in_valid),
       .in_ready_o (in_ready),
       .in_data_i  (in_data),

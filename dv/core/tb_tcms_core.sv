@@ -66,6 +66,7 @@ module tb_tcms_core;
   tcms_core u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
+      .test_en_i         (1'b0),
       .beat_i            (beat),
       .iq_free_o         (iq_free),
       .result_o          (result),

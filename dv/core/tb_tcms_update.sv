@@ -55,6 +55,7 @@ module tb_tcms_update;
   tcms_update u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .test_en_i       (1'b0),
       .a_issue_i       (a_issue),
       .a_read_i        (a_read),
       .a_group_weight_i(a_group_weight),

@@ -55,6 +55,7 @@ module tb_tcms_gate_reset;
   logic [               3:0]                  pstrb = '0;
   logic [               2:0]                  pprot = '0;
   logic                                       epoch_tick = 1'b0;
+  logic                                       test_en = 1'b0;
 
   // Outputs
   logic [         Lanes-1:0]                  s_tready;

@@ -34,6 +34,9 @@ module tb_tcms_top;
   logic clk = 1'b0;
   logic rst_n = 1'b1;
 
+  // Scan test enable, low except in the scan test
+  logic test_en = 1'b0;
+
   always #(HalfPeriod) clk = ~clk;
 
   // Whether a test checks pready in the first cycle after reset
@@ -195,8 +198,9 @@ module tb_tcms_top;
 
   // Count clock-gate enables on the free-running clock
   bind tcms_clock_gate tcms_gate_enable_probe u_gate_probe (
-      .clk_i(clk_i),
-      .en_i (en_i)
+      .clk_i    (clk_i),
+      .en_i     (en_i),
+      .test_en_i(test_en_i)
   );
 `endif
 
@@ -1865,6 +1869,33 @@ module tb_tcms_top;
     end
   endtask
 
+  // Random rounds with every clock gate held open by the test enable
+  task automatic test_scan_enable();
+    longint unsigned open_cycles;
+    longint unsigned open_expected;
+    test_en = 1'b1;
+    note("test enable high from the first reset");
+    test_random_mix();
+
+    // Check that the test enable reached every gate on every edge so far
+`ifndef TCMS_NETLIST
+    @(negedge clk);
+    open_cycles = tcms_enable_probe_pkg::gate_test_cycles;
+    open_expected = tcms_enable_probe_pkg::gate_probes * now();
+    note($sformatf(
+         "test enable seen high by %0d gates in %0d cycles: %0d gate cycles of %0d",
+         tcms_enable_probe_pkg::gate_probes,
+         now(),
+         open_cycles,
+         open_expected
+         ));
+    if (tcms_enable_probe_pkg::gate_probes == 0) fail("no clock-gate probe is bound");
+    if (open_cycles != open_expected) begin
+      fail($sformatf("test enable low at a gate in %0d gate cycles", open_expected - open_cycles));
+    end
+`endif
+  endtask
+
   task automatic test_filter_full();
     top_cfg_t cfg;
     logic [127:0] keys[80];
@@ -2947,6 +2978,7 @@ module tb_tcms_top;
   `TCMS_TEST_PROCESS("drain_cycles", test_drain_cycles())
   `TCMS_TEST_PROCESS("swap_stall", test_swap_stall())
   `TCMS_TEST_PROCESS("random_mix", test_random_mix())
+  `TCMS_TEST_PROCESS("scan_enable", test_scan_enable())
   `TCMS_TEST_PROCESS("stress", test_stress())
   `TCMS_TEST_PROCESS("rep_threshold_exact", test_rep_threshold_exact())
   `TCMS_TEST_PROCESS("rep_threshold_limits", test_rep_threshold_limits())

@@ -4,6 +4,7 @@
   tcms_top u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .test_en_i      (test_en),
       .s_axis_tvalid_i(s_tvalid),
       .s_axis_tready_o(s_tready),
       .s_axis_tdata_i (s_tdata),

@@ -8,6 +8,7 @@ package tcms_enable_probe_pkg;
   longint unsigned ram_clears = 0;
   longint unsigned pipe_enables = 0;
   longint unsigned gate_enables = 0;
+  longint unsigned gate_test_cycles = 0;
   int unsigned gate_probes = 0;
 endpackage
 
@@ -47,15 +48,17 @@ endmodule
 
 module tcms_gate_enable_probe (
     input logic clk_i,
-    input logic en_i
+    input logic en_i,
+    input logic test_en_i
 );
 
   // Count the gates bound, so a test can tell that the probe is in place
   initial tcms_enable_probe_pkg::gate_probes++;
 
-  // Sample the enable on the free-running clock, where the gate's latch sees it
+  // Sample both enables on the free-running clock, where the gate's latch sees them
   always @(posedge clk_i) begin
-    if (en_i !== 1'b0) tcms_enable_probe_pkg::gate_enables++;
+    if (en_i !== 1'b0 || test_en_i !== 1'b0) tcms_enable_probe_pkg::gate_enables++;
+    if (test_en_i === 1'b1) tcms_enable_probe_pkg::gate_test_cycles++;
   end
 
 endmodule

@@ -57,6 +57,7 @@ module tb_tcms_drain;
   tcms_drain u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
+      .test_en_i         (1'b0),
       .drain_start_i     (drain_start),
       .base_i            (base),
       .drain_rd_o        (drain_rd),

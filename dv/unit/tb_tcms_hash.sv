@@ -48,6 +48,7 @@ module tb_tcms_hash;
   tcms_hash u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .test_en_i  (1'b0),
       .beat_i     (beat_in),
       .epoch_cfg_i(epoch_cfg),
       .cfg_load_i (cfg_load),

@@ -33,6 +33,7 @@ module tb_tcms_reporter;
   tcms_reporter u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .test_en_i      (1'b0),
       .result_i       (result),
       .key_head_i     (key_head),
       .key_valid_i    (key_valid),
