@@ -2,9 +2,11 @@
 
 # The small build keeps the netlist and the runs short. Besides the smoke
 # test, the register test covers the register decode and its error responses,
-# and the report test a full report queue with markers waiting behind it.
+# the report test a full report queue with markers waiting behind it, and the
+# scan test random rounds with every clock gate held open by test_en_i.
 GATESIM_BUILD ?= small
-GATESIM_TESTS ?= top_smoke_small top_apb_regs_small top_rep_report_backpressure_small
+GATESIM_TESTS ?= top_smoke_small top_apb_regs_small top_rep_report_backpressure_small \
+  top_scan_enable_small
 GATESIM_DIR = $(BUILD)/gatesim
 GATESIM_NETLIST = $(GATESIM_DIR)/tcms_top_$(GATESIM_BUILD).v
 GATESIM_SOURCES = $(wildcard rtl/*.sv rtl/*.svh) rtl/tcms_$(GATESIM_BUILD).f \
