@@ -2,7 +2,7 @@
 
 Titania-CMS is a flow-telemetry sketch for the egress side of a data-center switch port. It counts packets or bytes per 128-bit flow key in a count-min sketch with conservative update, reports heavy hitters once per epoch, and swaps between two copies of its counters without stopping the traffic, so the finished epoch can be written to memory and cleared while the next one counts. It is written in SystemVerilog for one 400 MHz clock and targets ASAP7.
 
-This is version 1.0. Every figure below was measured on it by the make target named beside it.
+This is version 1.1. It adds a scan test enable (`test_en_i`) to version 1.0. The synthesis figures below were measured on version 1.1. Of the measured results, the Zipf throughput, write-enable and idle figures were measured again on it with the same values. The other figures are those of version 1.0, whose RTL differs only in the test enables of the clock gates. Each figure names the make target that measured it.
 
 ```
  s_axis (per lane) ─► intake ─► hash ─► scoreboard ─► bank controller ─► update engine ─┐
@@ -26,6 +26,20 @@ This is version 1.0. Every figure below was measured on it by the make target na
 - Heavy-hitter reports over AXI4-Stream with a 64-entry per-epoch filter that replaces its oldest entry when full, so no first report is lost.
 - APB4 registers with a staged epoch configuration (`CMD.APPLY`), interrupt and counters, and a C header in `sw/tcms_regs.h`.
 - Low power: the wide register groups and the queue storage run on gated clocks (482 ASAP7 clock gates in the large build), every gated register keeps its own enable, the report FIFO sits in register-file tiles and the key FIFO is sized to the keys the pipeline can hold.
+
+## Ports
+
+| Port | Direction | Width | Use |
+|---|---|---|---|
+| `clk_i` | in | 1 | Clock, 400 MHz |
+| `rst_ni` | in | 1 | Active-low reset, asserted asynchronously |
+| `test_en_i` | in | 1 | Scan test enable, opens every clock gate, low in functional operation |
+| `s_axis_*` | in, `tready` out | 128-bit key and 16-bit weight per lane | Updates, AXI4-Stream, one port per lane |
+| `m_axis_*` | out, `tready` in | 192 | Heavy-hitter reports, AXI4-Stream |
+| `m_axi_aw*`, `m_axi_w*`, `m_axi_b*` | out, ready and response in | 128-bit data | Drain, AXI4 write master in 16-beat bursts |
+| `paddr_i` to `pslverr_o` | APB4 slave | 32-bit data, 12-bit address | Registers |
+| `epoch_tick_i` | in | 1 | External epoch tick, asynchronous |
+| `irq_o` | out | 1 | Interrupt, active high |
 
 The behaviour at the ports and registers is specified in `doc/interface.rst`. The design is described in `doc/design.rst`.
 
@@ -75,16 +89,16 @@ Each figure is printed by the test named, which fails when its limit is missed. 
 | Large drain, cycles at 200 ns response latency | at most 20,000 | 16,467 | `top_drain_cycles` |
 | Input stall per swap, cycles | at most 2 | 1 | `top_swap_stall` |
 
-Synthesis of the large build by `make synth` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout). The first column is the last version without clock gates, kept to show what the gates and the new queue storage changed:
+Synthesis of the large build by `make synth` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout). The first column is the last version without clock gates, kept to show what the gates and the new queue storage changed.:
 
-| Figure | Without clock gates | Version 1.0 |
-|---|---|---|
-| Cells | 308,214 | 272,353 |
-| Register-file tiles | 512 | 518 |
-| Flip-flops | 48,609 | 38,704 |
-| Clock gates | none | 482 |
-| Area | 183,813 um² | 179,801 um² |
-| Setup timing at 2.5 ns | met | met, worst slack 1,011 ps (APB read data) with the synthesis estimate of wires, clock tree and port buffers, and a period of 1,090 ps by that estimate, set by the path from stage A to stage B of the update engine |
+| Figure | Without clock gates | Version 1.0 | Version 1.1 |
+|---|---|---|---|
+| Cells | 308,214 | 272,353 | 273,231 |
+| Register-file tiles | 512 | 518 | 518 |
+| Flip-flops | 48,609 | 38,704 | 38,704 |
+| Clock gates | none | 482 | 482 |
+| Area | 183,813 um² | 179,801 um² | 179,960 um² |
+| Setup timing at 2.5 ns | met | met, worst slack 1,011 ps (APB read data) with the synthesis estimate of wires, clock tree and port buffers, and a period of 1,090 ps by that estimate, set by the path from stage A to stage B of the update engine | met, worst slack 1,003 ps (APB read data), and a period of 1,103 ps by the same estimate, set by the same path |
 
 Layout by `make pnr` (synthesis, then placement and routing under the stock OpenROAD flow scripts for the ASAP7 platform, at 2.5 ns with the WC and BC corners, from one configuration `syn/config.mk` and one constraints file `syn/constraints.sdc`). The large build, about 272,000 cells with 518 tiles, is past what one layout run takes, so its units are laid out one at a time at the large build's widths: the update engine with its A–B loop of two slots and four rows, the scoreboard's match and issue stages, and one bank with its eight tiles placed as macros. Every routed netlist is proved equal to its RTL. Slack is the worst value in ps, and no unit has a negative total.
 
