@@ -606,19 +606,19 @@ A and B form the timing loop of the design. A dependent update forwards the C va
    * - Figure
      - ``make synth``
    * - Cells
-     - 272,028
+     - 273,231
    * - Flip-flops (with asynchronous reset)
-     - 38,703 (7,664)
+     - 38,704 (7,665)
    * - Clock gates
      - 482
    * - Register-file tiles
      - 518 (512 counter tiles and 6 report FIFO tiles)
    * - Area, of which tiles, of which sequential cells
-     - 179,903 µm², 142,547 µm², 11,972 µm²
+     - 179,960 µm², 142,547 µm², 11,969 µm²
    * - Worst slack, timed with an estimate of wires, clock tree and port buffers
-     - 1,011 ps, from ``paddr_i`` (500 ps input delay) to ``prdata_o``
+     - 1,003 ps, from ``paddr_i`` (500 ps input delay) to ``prdata_o``
    * - Shortest period from that estimate, input and output delays left out
-     - 1,093 ps, from the A-stage issue register to the B stage
+     - 1,103 ps, from the A-stage issue register to the B stage
 
 Timed as written, without the buffering that layout adds, the worst net is a tile write mask in the bank controller, where the netlist drives each half's mask to 128 tile pins from one gate. Layout buffers such nets (see "make pnr" in the README).
 
