@@ -19,6 +19,7 @@ TEST_LIST ?= dv/tests.list
 MUTANT_RUNNER := dv/mutants/run_mutants.py
 
 include tools/tools.mk
+include syn/boxes.mk
 include dv/coverage.mk
 include formal/formal.mk
 
@@ -108,7 +109,8 @@ synth:
 
 # Lay out each unit alone at the large build's widths, because the whole
 # block is past the cell count that one layout run takes, then run the
-# netlist of the small build
+# netlist of the small build. A unit that holds other units leaves them out
+# as black boxes (syn/boxes.mk).
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
@@ -130,6 +132,16 @@ pnr-unit:
 	   || [ ! -s $$unit_dir/netlist/$(PNR_UNIT).v ]; then \
 	  echo "$(PNR_UNIT): synthesis FAILED, see $$unit_dir/synth.log"; exit 1; \
 	fi; \
+	if [ -n "$(PNR_BOXES_$(PNR_UNIT))" ]; then \
+	  echo "$(PNR_UNIT): cutting out $(PNR_BOXES_$(PNR_UNIT))"; \
+	  mv $$unit_dir/netlist/$(PNR_UNIT).v $$unit_dir/netlist/$(PNR_UNIT).boxed.v; \
+	  if ! $(PYTHON) syn/cut_boxes.py cut $$unit_dir/netlist/$(PNR_UNIT).boxed.v \
+	       $(addprefix --box ,$(PNR_BOXES_$(PNR_UNIT))) --feed-buffer '$(PNR_FEED_BUFFER)' \
+	       --output $$unit_dir/netlist/$(PNR_UNIT).v \
+	       --record $$unit_dir/netlist/cut.json >> $$unit_dir/synth.log 2>&1; then \
+	    echo "$(PNR_UNIT): cut FAILED, see $$unit_dir/synth.log"; exit 1; \
+	  fi; \
+	fi; \
 	echo "$(PNR_UNIT): layout"; \
 	if ! $(call PNR_RUN_LAYOUT,$(PNR_UNIT)) > $$unit_dir/layout.log 2>&1; then \
 	  echo "$(PNR_UNIT): layout FAILED, see $$unit_dir/layout.log"; exit 1; \
@@ -138,7 +150,16 @@ pnr-unit:
 	if ! $(call PNR_RUN_REF,$(PNR_UNIT)) > $$unit_dir/reference.log 2>&1; then \
 	  echo "$(PNR_UNIT): reference FAILED, see $$unit_dir/reference.log"; exit 1; \
 	fi; \
-	cp $(call PNR_ROUTED_NETLIST,$(PNR_UNIT)) $$unit_dir/equiv/in/routed.v; \
+	if [ -n "$(PNR_BOXES_$(PNR_UNIT))" ]; then \
+	  echo "$(PNR_UNIT): putting $(PNR_BOXES_$(PNR_UNIT)) back into the routed netlist"; \
+	  if ! $(PYTHON) syn/cut_boxes.py restore $(call PNR_ROUTED_NETLIST,$(PNR_UNIT)) \
+	       --output $$unit_dir/equiv/in/routed.v --record $$unit_dir/netlist/cut.json \
+	       >> $$unit_dir/reference.log 2>&1; then \
+	    echo "$(PNR_UNIT): restore FAILED, see $$unit_dir/reference.log"; exit 1; \
+	  fi; \
+	else \
+	  cp $(call PNR_ROUTED_NETLIST,$(PNR_UNIT)) $$unit_dir/equiv/in/routed.v; \
+	fi; \
 	echo "$(PNR_UNIT): equivalence of the routed netlist"; \
 	( $(call PNR_RUN_EQUIV,$(PNR_UNIT)) ) > $$unit_dir/equiv.log 2>&1; equiv_status=$$?; \
 	echo "exit: $$equiv_status" > $$unit_dir/equiv/result.txt; \

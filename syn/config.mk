@@ -34,6 +34,12 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* \
   ICGx4_ASAP7_75t_R ICGx4DC_ASAP7_75t_R ICGx5_ASAP7_75t_R \
   ICGx5p33DC_ASAP7_75t_R ICGx6p67DC_ASAP7_75t_R ICGx8DC_ASAP7_75t_R
 
+# Black boxes, cut out after synthesis
+include $(PNR_ROOT)/syn/boxes.mk
+ifneq ($(PNR_BOXES_$(PNR_UNIT)),)
+export SYNTH_BLACKBOXES = $(PNR_BOXES_$(PNR_UNIT))
+endif
+
 # Time the resets once they are buffered
 export PRE_CTS_TCL = $(PNR_ROOT)/syn/reset_delays.tcl
 
@@ -41,14 +47,25 @@ export PRE_CTS_TCL = $(PNR_ROOT)/syn/reset_delays.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/unit_report.tcl
 
 # Floorplan. The scoreboard stages have over 2,000 ports each, so their pins
-# take every track and their cores are less dense.
+# take every track and their cores are less dense. The bank controller without
+# its banks has about 20,000 ports, which set its die size. A side of 360 um
+# gives 30,000 pin tracks on M4 and M5. The scoreboard without its stages has
+# about 4,000 ports, and a side of 100 um gives 8,300.
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
-ifeq ($(PNR_UNIT),tcms_bank)
+ifneq ($(filter tcms_bank tcms_reporter,$(PNR_UNIT)),)
 export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.50
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/macro_placement.tcl
+else ifeq ($(PNR_UNIT),tcms_bank_ctrl)
+export DIE_AREA      = 0 0 360 360
+export CORE_AREA     = 2 2 358 358
+export PLACE_DENSITY = 0.60
+else ifeq ($(PNR_UNIT),tcms_scoreboard)
+export DIE_AREA      = 0 0 100 100
+export CORE_AREA     = 2 2 98 98
+export PLACE_DENSITY = 0.60
 else ifneq ($(filter tcms_sb_match tcms_sb_issue,$(PNR_UNIT)),)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
