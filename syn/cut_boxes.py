@@ -141,6 +141,7 @@ def cut(args):
     renames = {}
     new_ports = []
     feeds = []
+    fed = {}
     internal = []
     for net, place in driven.items():
         name, pin, bit = place
@@ -150,6 +151,7 @@ def cut(args):
                 raise NetlistError(f"{name}.{pin}[{bit}] drives the port bit {net}, and no --feed-buffer is given")
             cell, pin_in, pin_out = args.feed_buffer.split()
             feeds.append(f"\n  {cell} cut_feed_{len(feeds)} (.{pin_in}({new}), .{pin_out}({net}))")
+            fed[place] = new
             new_ports.append((order[place], new, "input"))
         elif net in used:
             renames[net] = new
@@ -184,8 +186,17 @@ def cut(args):
     out = (text[:header.start()] + f"module {header.group(1)}({port_list});"
            + ";".join(body) + ";\n" + text[body_end:])
     args.output.write_text(out)
+
+    # A box output fed through to a port drives its new input again when it is put back
     for box in removed:
-        box["pins"] = [(pin, identifier.sub(rename, connection)) for pin, connection in box["pins"]]
+        pins = []
+        for pin, connection in box["pins"]:
+            bits = bits_of(connection)
+            if any((box["name"], pin, len(bits) - 1 - index) in fed for index in range(len(bits))):
+                bits = [fed.get((box["name"], pin, len(bits) - 1 - index), net) for index, net in enumerate(bits)]
+                connection = bits[0] if len(bits) == 1 else "{ " + ", ".join(bits) + " }"
+            pins.append((pin, identifier.sub(rename, connection)))
+        box["pins"] = pins
     record = {"ports": new_ports, "internal": internal, "boxes": removed}
     args.record.write_text(json.dumps(record, indent=1))
     inputs = sum(1 for _, direction in new_ports if direction == "input")
