@@ -29,7 +29,7 @@ def parse_unit_report(path):
         "area": re.compile(r"^area um2: ([0-9.]+)$"),
     }
     slack = re.compile(r"^corner (\w+) (setup|hold) worst (-?[0-9.]+) total (-?[0-9.]+)$")
-    mask = re.compile(r"^corner (\w+) write mask setup worst (-?[0-9.]+)$")
+    mask = re.compile(r"^corner (\w+) write mask setup worst (-?[0-9.]+|none)$")
     figures = {}
     for line in read_lines(path):
         for key, pattern in patterns.items():
@@ -40,7 +40,8 @@ def parse_unit_report(path):
         else:
             match = mask.match(line)
             if match:
-                figures[f"{match.group(1)}_mask_worst"] = float(match.group(2))
+                worst = match.group(2)
+                figures[f"{match.group(1)}_mask_worst"] = None if worst == "none" else float(worst)
                 continue
             match = slack.match(line)
             if not match:
@@ -153,7 +154,9 @@ def main():
                "pass" if figures["equivalence"] == 0 else "FAIL",
                str(figures["seconds"]))
         print(" | ".join(row))
-        if figures["macros"]:
+        if figures["macros"] and figures["WC_mask_worst"] is None:
+            print(f"{unit}: tile write masks tied, no timed path")
+        elif figures["macros"]:
             print(f"{unit}: tile write mask worst setup slack "
                   f"WC {figures['WC_mask_worst']:.0f} ps, BC {figures['BC_mask_worst']:.0f} ps")
         found = failures(figures)

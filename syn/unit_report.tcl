@@ -69,9 +69,14 @@ if {[llength $tiles] > 0} {
       lappend mask_pins $pin
     }
   }
+  # The report FIFO writes whole words, so its masks are tied and untimed
   foreach corner $::env(CORNERS) {
     set path [lindex [find_timing_paths -to $mask_pins -path_delay max -corner $corner] 0]
-    puts $report_file [format "corner %s write mask setup worst %.1f" $corner [get_property $path slack]]
+    if {$path eq ""} {
+      puts $report_file "corner $corner write mask setup worst none"
+    } else {
+      puts $report_file [format "corner %s write mask setup worst %.1f" $corner [get_property $path slack]]
+    }
   }
 }
 close $report_file
