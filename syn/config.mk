@@ -48,9 +48,11 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/unit_report.tcl
 
 # Floorplan. The scoreboard stages have over 2,000 ports each, so their pins
 # take every track and their cores are less dense. The bank controller without
-# its banks has about 20,000 ports, which set its die size. A side of 360 um
-# gives 30,000 pin tracks on M4 and M5. The scoreboard without its stages has
-# about 4,000 ports, and a side of 100 um gives 8,300.
+# its banks has about 20,000 ports, which set its die size. Its pins use M6
+# and M7 besides M4 and M5, so a side of 210 um gives 30,000 pin tracks. On M4
+# and M5 alone it needed 360 um, and the clock tree over that die was so
+# skewed that the ports missed hold by up to 139 ps. The scoreboard without
+# its stages has about 4,000 ports, and a side of 100 um gives 8,300.
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
@@ -59,9 +61,11 @@ export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.50
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/macro_placement.tcl
 else ifeq ($(PNR_UNIT),tcms_bank_ctrl)
-export DIE_AREA      = 0 0 360 360
-export CORE_AREA     = 2 2 358 358
+export DIE_AREA      = 0 0 210 210
+export CORE_AREA     = 2 2 208 208
 export PLACE_DENSITY = 0.60
+export IO_PLACER_H   = M4 M6
+export IO_PLACER_V   = M5 M7
 else ifeq ($(PNR_UNIT),tcms_scoreboard)
 export DIE_AREA      = 0 0 100 100
 export CORE_AREA     = 2 2 98 98
