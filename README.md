@@ -2,7 +2,7 @@
 
 Titania-CMS is a flow-telemetry sketch for the egress side of a data-center switch port. It counts packets or bytes per 128-bit flow key in a count-min sketch with conservative update, reports heavy hitters once per epoch, and swaps between two copies of its counters without stopping the traffic, so the finished epoch can be written to memory and cleared while the next one counts. It is written in SystemVerilog for one 400 MHz clock and targets ASAP7.
 
-This is version 1.1. It adds a scan test enable (`test_en_i`) and a layout of every unit to version 1.0. The synthesis, gate-level and layout figures below were measured on version 1.1, except four layout rows named below their table. Of the measured results, the Zipf throughput, write-enable and idle figures were measured again on it with the same values. The other figures are those of version 1.0, whose RTL differs only in the test enables of the clock gates. Each figure names the make target that measured it.
+This is version 1.1. It adds a scan test enable (`test_en_i`) and a layout of every unit to version 1.0. The synthesis, gate-level and layout figures below were measured on version 1.1. Of the measured results, the Zipf throughput, write-enable and idle figures were measured again on it with the same values. The other figures are those of version 1.0, whose RTL differs only in the test enables of the clock gates. Each figure names the make target that measured it.
 
 ```
  s_axis (per lane) ─► intake ─► hash ─► scoreboard ─► bank controller ─► update engine ─┐
@@ -108,19 +108,19 @@ Layout by `make pnr` (synthesis, then placement and routing under the stock Open
 | `tcms_hash` | 5,446 (3) | 770 | all 5,869 | 0 | 1,552 | 42 | 1,726 | 35 | 1.55 / 2.60 | proved |
 | `tcms_scoreboard` (without its stages) | 13,551 (22) | 1,742 | all 14,942 | 0 | 1,307 | 23 | 1,356 | 14 | 2.72 / 4.48 | proved |
 | `tcms_sb_tags` | 35,730 (64) | 4,792 | all 36,373 | 0 | 668 | 27 | 1,031 | 12 | 2.69 / 4.35 | proved |
-| `tcms_sb_match` | 11,322 (2) | 1,226 | all 13,063 | 0 | 1,484 | 31 | 1,671 | 22 | 0.58 / 0.94 | proved |
-| `tcms_sb_issue` | 8,239 (14) | 939 | all 8,775 | 0 | 1,078 | 32 | 1,240 | 6 | 0.18 / 0.28 | proved |
+| `tcms_sb_match` | 11,321 (2) | 1,195 | all 13,063 | 0 | 1,472 | 29 | 1,669 | 21 | 0.56 / 0.91 | proved |
+| `tcms_sb_issue` | 7,633 (14) | 888 | all 8,167 | 0 | 1,097 | 25 | 1,256 | 18 | 0.17 / 0.26 | proved |
 | `tcms_bank_ctrl` (without its banks) | 74,436 (4) | 7,655 | all 83,767 | 0 | 697 | 38 | 1,023 | 24 | 3.78 / 6.04 | proved |
-| `tcms_bank` (8 tiles) | 2,115 (4) | 2,497 | all 2,760 | 0 | 1,418 | 34 | 1,640 | 41 | 18.5 / 18.7 | proved |
-| `tcms_update` | 24,136 (8) | 2,940 | all 25,191 | 0 | 1,119 | 36 | 1,455 | 4 | 2.82 / 4.60 | proved |
+| `tcms_bank` (8 tiles) | 2,105 (4) | 2,500 | all 2,751 | 0 | 1,492 | 37 | 1,670 | 46 | 18.5 / 18.7 | proved |
+| `tcms_update` | 23,870 (8) | 2,901 | all 24,940 | 0 | 1,083 | 41 | 1,430 | 12 | 2.83 / 4.63 | proved |
 | `tcms_epoch` | 546 (0) | 68 | all 590 | 0 | 1,206 | 39 | 1,340 | 31 | 0.048 / 0.078 | proved |
 | `tcms_drain` | 7,924 (8) | 990 | all 9,279 | 0 | 1,230 | 24 | 1,332 | 32 | 0.84 / 1.38 | proved |
 | `tcms_reporter` (6 tiles) | 62,280 (68) | 10,371 | all 63,019 | 0 | 1,048 | 61 | 1,194 | 22 | 18.7 / 21.6 | proved |
 | `tcms_regs` | 4,909 (0) | 723 | all 5,077 | 0 | 1,028 | 14 | 1,238 | 40 | 0.65 / 1.06 | proved |
 
-The tile write mask of each RAM wrapper, which the netlist as written drives from one gate per half to 128 tile pins (-2,912 ps when timed unbuffered after `make synth`), is buffered in the bank layout and meets setup with 1,476 ps at WC and 1,658 ps at BC. The report FIFO writes whole words, so the reporter's tile masks are tied and have no timed path. Power uses the flow's default switching activity.
+The tile write mask of each RAM wrapper, which the netlist as written drives from one gate per half to 128 tile pins (-2,912 ps when timed unbuffered after `make synth`), is buffered in the bank layout and meets setup with 1,596 ps at WC and 1,726 ps at BC. The report FIFO writes whole words, so the reporter's tile masks are tied and have no timed path. Power uses the flow's default switching activity.
 
-The rows of `tcms_update`, `tcms_sb_match`, `tcms_sb_issue` and `tcms_bank` were measured on version 1.0, in which the test enables of their clock gates were tied to 0 inside the unit instead of coming from an input. The bank controller and the scoreboard without their boxes have about 20,000 and 4,000 ports, so their dies are sized by their pins, which the bank controller places on M4 to M7. Its first run, with pins on M4 and M5 and a die of 360 um, met setup but missed hold by 66 ps at WC and 139 ps at BC, because of the clock skew over that die. The second run, on a die of 210 um, gave the row above.
+The bank controller and the scoreboard without their boxes have about 20,000 and 4,000 ports, so their dies are sized by their pins, which the bank controller places on M4 to M7. Its first run, with pins on M4 and M5 and a die of 360 um, met setup but missed hold by 66 ps at WC and 139 ps at BC, because of the clock skew over that die. The second run, on a die of 210 um, gave the row above.
 
 ## Verification
 
@@ -143,8 +143,8 @@ One transaction-level reference model (`dv/model`), written from the specificati
 These are the open points as of this version, each with its reason.
 
 - Version 1.1 was checked with `make lint`, `make elab`, `make synth`, `make gatesim`, the unit layouts above and 61 tests: those of the changed units and wrappers (hash, drain, reporter, update engine, update core, FIFOs, skid buffer and RAM wrappers), `top_smoke` (also in Verilator), `top_smoke_small`, `top_idle`, `top_random_mix` and its small line, `top_throughput_zipf` and its small line, and the two scan-enable tests. The rest of the test list, coverage and the formal proofs were not run on it. The formal harness was only elaborated with its test enable tied to 0.
-- The layouts of `make pnr` cover every unit one at a time, and no chip-level layout of the large build exists. The connecting logic of `tcms_core` and `tcms_top` is in no layout. The scoreboard and the bank controller are laid out with their stages and banks cut out, so the wires to those boxes are not seen, and their box pins are timed with the same 500 ps port delays as every other unit port. Four rows of the layout table are those of version 1.0 (see the note below the table). The router's own DRC is the only design-rule check; no KLayout DRC or LVS was run. Power figures use default switching activity, so the saving of the clock gates is not measured.
-- The bank's tile placement needed four layout runs. The rule it now follows (tile pin edges clear of the M4 grid lines and each tile pair on the M5 strap pitch) was worked out from those runs, not from the rule deck, and may need revisiting if the tile or the floorplan changes.
+- The layouts of `make pnr` cover every unit one at a time, and no chip-level layout of the large build exists. The connecting logic of `tcms_core` and `tcms_top` is in no layout. The scoreboard and the bank controller are laid out with their stages and banks cut out, so the wires to those boxes are not seen, and their box pins are timed with the same 500 ps port delays as every other unit port. The router's own DRC is the only design-rule check; no KLayout DRC or LVS was run. Power figures use default switching activity, so the saving of the clock gates is not measured.
+- The bank's tile placement needed four layout runs. The rule it now follows (tile pin edges clear of the M4 grid lines and each tile pair on the M5 strap pitch) was worked out from those runs, not from the rule deck, and may need revisiting if the tile or the floorplan changes. The reporter's six tiles are placed by the same rule.
 - The gate-level run (`make gatesim`) uses the small build at zero delay, so it checks no timing. Its netlist runs four top-level tests (`top_smoke_small`, `top_apb_regs_small`, `top_rep_report_backpressure_small` and `top_scan_enable_small`). The probes that count gate enables are not bound to the netlist, so there the scan test checks the results against the reference model but not that every gate saw the test enable. No drain with an error response and no reset under traffic runs on the netlist, and the large build's netlist is not simulated.
 - The proof that results equal the sequential model with free input reaches depth 12, against the aim of about 20. Step 12 did not finish in two attempts (34 minutes with 32-bit counters, 12 minutes with the formal build's 8-bit counters), so its window holds folds and a fold chain but no forwarded result. Forwarding from C, H1 and H2, the pair-word wait and a marker between read and write are proved only with two updates and one marker (`order_pairs`, depth 18, and depth 22 in `make formal-deep`). A victim forward from H2 and counter saturation fall inside no proof of `make ci`, and the deep cover run (`cover_deep`) stopped at step 17 with 14 of its 15 points reached. The large and small builds are covered by the same properties in simulation only.
 - Every gated register keeps its own enable, and each gate's enable covers the enables of the registers that it clocks, which the formal model of the gate relies on. No automatic check enforces that rule; every group was checked by reading.
