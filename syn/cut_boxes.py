@@ -118,7 +118,8 @@ def cut(args):
     if not removed:
         raise NetlistError(f"{args.netlist}: no instance of {', '.join(sorted(boxes))}")
 
-    # Check every bit of every box pin
+    # Check every bit of every box pin. The netlist gives no pin directions, so a
+    # pin is taken as an output by the house suffix _o.
     driven = {}
     read = []
     order = {}
