@@ -61,7 +61,7 @@ All ports are synchronous to ``clk_i`` except ``rst_ni`` (asynchronous assertion
    * - ``test_en_i``
      - in
      - 1
-     - Scan test enable; must be low in functional operation (see Test enable)
+     - Scan test enable, low in functional operation (see Test enable)
    * - ``s_axis_tvalid_i``
      - in
      - L
