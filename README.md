@@ -128,7 +128,7 @@ One transaction-level reference model (`dv/model`), written from the specificati
 
 | Check | Result | Command |
 |---|---|---|
-| Tests in `dv/tests.list` | 193 listed, all required. All 191 tests of version 1.0 passed in its last full run, and the 182 tests run on version 1.1 (see the known issues) pass, also in Verilator where the list asks for it, the two new scan-enable tests among them | `make test` |
+| Tests in `dv/tests.list` | 193 listed, all required, all passing on version 1.1 (in several `make test` runs, not one full run), also in Verilator where the list asks for it | `make test` |
 | Line coverage of the RTL (Verilator blocks) | 100% (381 of 381) | `make coverage` |
 | Branch coverage of the RTL | 99.7% (329 of 330), 15 waived points with reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Test-plan cover points (`doc/test_plan.rst`) | all 56 hit | `make coverage` |
@@ -142,7 +142,7 @@ One transaction-level reference model (`dv/model`), written from the specificati
 
 These are the open points as of this version, each with its reason.
 
-- Version 1.1 was checked with `make lint`, `make elab`, `make synth`, `make gatesim`, the unit layouts above, the 26 mutants of the changed units and 182 of the 193 tests. The 11 stress tests were not run on it. Coverage, `make ci` and the formal proofs were not run on it. The formal harness was only elaborated with its test enable tied to 0.
+- Version 1.1 was checked with `make lint`, `make elab`, `make synth`, `make gatesim`, the unit layouts above, the 26 mutants of the changed units and every test of the list, in several runs of `make test`. Coverage, `make ci` and the formal proofs were not run on it. The formal harness was only elaborated with its test enable tied to 0.
 - The layouts of `make pnr` cover every unit one at a time, and no chip-level layout of the large build exists. The connecting logic of `tcms_core` and `tcms_top` is in no layout. The scoreboard and the bank controller are laid out with their stages and banks cut out, so the wires to those boxes are not seen, and their box pins are timed with the same 500 ps port delays as every other unit port. The router's own DRC is the only design-rule check; no KLayout DRC or LVS was run. Power figures use default switching activity, so the saving of the clock gates is not measured.
 - The bank's tile placement needed four layout runs. The rule it now follows (tile pin edges clear of the M4 grid lines and each tile pair on the M5 strap pitch) was worked out from those runs, not from the rule deck, and may need revisiting if the tile or the floorplan changes. The reporter's six tiles are placed by the same rule.
 - The gate-level run (`make gatesim`) uses the small build at zero delay, so it checks no timing. Its netlist runs four top-level tests (`top_smoke_small`, `top_apb_regs_small`, `top_rep_report_backpressure_small` and `top_scan_enable_small`). The probes that count gate enables are not bound to the netlist, so there the scan test checks the results against the reference model but not that every gate saw the test enable. No drain with an error response and no reset under traffic runs on the netlist, and the large build's netlist is not simulated.
