@@ -118,7 +118,7 @@ Layout by `make pnr` (synthesis, then placement and routing under the stock Open
 | `tcms_reporter` (6 tiles) | 62,280 (68) | 10,371 | all 63,019 | 0 | 1,048 | 61 | 1,194 | 22 | 18.7 / 21.6 | proved |
 | `tcms_regs` | 4,909 (0) | 723 | all 5,077 | 0 | 1,028 | 14 | 1,238 | 40 | 0.65 / 1.06 | proved |
 
-The tile write mask of each RAM wrapper, which the netlist as written drives from one gate per half to 128 tile pins (-2,912 ps when timed unbuffered after `make synth`), is buffered in the bank layout and meets setup with 1,596 ps at WC and 1,726 ps at BC. The report FIFO writes whole words, so the reporter's tile masks are tied and have no timed path. Power uses the flow's default switching activity.
+The tile write mask of each RAM wrapper, which the netlist as written drives from one gate per half to 128 tile pins (-2,912 ps when timed unbuffered after `make synth` of version 1.0), is buffered in the bank layout and meets setup with 1,596 ps at WC and 1,726 ps at BC. The report FIFO writes whole words, so the reporter's tile masks are tied and have no timed path. Power uses the flow's default switching activity.
 
 The bank controller and the scoreboard without their boxes have about 20,000 and 4,000 ports, so their dies are sized by their pins, which the bank controller places on M4 to M7. Its first run, with pins on M4 and M5 and a die of 360 um, met setup but missed hold by 66 ps at WC and 139 ps at BC, because of the clock skew over that die. The second run, on a die of 210 um, gave the row above.
 
