@@ -715,6 +715,8 @@ target_history[i].offset == offset && target_history[i].bits == bits) begin
   // Requests per cycle, reads and writes on one entry
   // ------------------------------------------------------------------
 
+  // One entry, or with +target_programs=2 two programs of one region taking
+  // turns on it, or with +target_fields=2 two entries of one word taking turns
   task automatic test_target_one_entry();
     longint unsigned requests = TargetRequests;
     longint unsigned probe_reads_base;
@@ -722,13 +724,18 @@ target_history[i].offset == offset && target_history[i].bits == bits) begin
     longint unsigned model_reads_base;
     longint unsigned model_writes_base;
     int unsigned base = $urandom_range(Words - 16);
-    int unsigned index;
+    int unsigned index[2];
+    int unsigned offset[2];
     int unsigned width = RefWidth64;
+    int unsigned programs = 1;
+    int unsigned fields = 1;
+    int unsigned expected_reads;
     int unsigned v;
     int unsigned word_addr;
-    bit [31:0] lo = 0;
+    int unsigned bits;
+    bit [31:0] lo[2] = '{0, 0};
     bit [31:0] hi = 0;
-    bit [63:0] expected;
+    bit [63:0] expected = 0;
     bit [31:0] reads;
     bit [31:0] writes;
     bit [31:0] a;
@@ -737,24 +744,37 @@ target_history[i].offset == offset && target_history[i].bits == bits) begin
     ref_prog_t prog;
     void'($value$plusargs("target_requests=%d", requests));
     void'($value$plusargs("target_width=%d", width));
+    void'($value$plusargs("target_programs=%d", programs));
+    void'($value$plusargs("target_fields=%d", fields));
+    if (width == RefWidth64) fields = 1;
 
-    // One entry: lo adds A, and for 64 bits hi takes the XOR of B
+    // Program 0: lo adds A, and for 64 bits hi takes the XOR of B
     prog = ref_prog_reset();
     prog.enable = 1'b1;
     prog.width = 3'(width);
     prog.base = 16'(base);
     prog.size_log2 = 5'(4 + ref_entries_log2(3'(width)));
-    index = $urandom_range((1 << prog.size_log2) - 1);
-    word_addr = int'(ref_entry_word(prog, index));
-    v = ref_op_width(3'(width));
     prog.alu[RefLo1] = '{op: RefOpAdd, sel_a: RefSelLo, sel_b: RefSelA, truth: 4'hF};
     prog.alu[RefHi1] = '{op: RefOpXor, sel_a: RefSelHi, sel_b: RefSelB, truth: 4'hF};
     prog.out_sel = RefOutNewLo;
     prog.out_truth = 4'hF;
     target_load(0, prog);
+
+    // Program 1 on the same region: lo takes the XOR of A, hi adds B
+    prog.alu[RefLo1].op = RefOpXor;
+    prog.alu[RefHi1].op = RefOpAdd;
+    if (programs == 2) target_load(1, prog);
     wait_quiet();
 
-    // Counters from zero, then one run on word base + index
+    // Entries: the second one shares the word
+    index[0] = $urandom_range((1 << prog.size_log2) - 1);
+    index[1] = index[0] ^ 1;
+    foreach (index[i]) offset[i] = ref_entry_offset(prog, index[i]);
+    word_addr = int'(ref_entry_word(prog, index[0]));
+    bits = ref_entry_bits(3'(width));
+    v = ref_op_width(3'(width));
+
+    // Counters from zero, then one run
     apb_write(RegRamReads, 0);
     apb_write(RegRamWrites, 0);
     wait_cycles(2);
@@ -764,27 +784,27 @@ target_history[i].offset == offset && target_history[i].bits == bits) begin
     model_writes_base = model.counters[CountWrites].lifetime;
     target_rules_reset();
     target_rules_on = 1'b1;
-    note($sformatf(
-         "one entry: %0d requests on entry %0d of %0d bits, word %0d bit %0d",
-         requests,
-         index,
-         ref_entry_bits(
-             3'(width)
-         ),
-         word_addr,
-         ref_entry_offset(
-             prog, index
-         )
+    note($sformatf("one entry: %0d requests, %0d-bit entries, word %0d", requests, bits, word_addr
          ));
+    note($sformatf(
+         "one entry: %0d program(s), %0d entry(ies) from bit %0d", programs, fields, offset[0]));
     target_run_start();
     for (longint unsigned i = 0; i < requests; i++) begin
-      // Every request changes the entry: A is never 0 at the operation width
+      int unsigned number = (programs == 2) ? int'(i % 2) : 0;
+      int unsigned field = (fields == 2) ? int'(i % 2) : 0;
+
+      // Every request changes its entry: A is never 0 at the operation width
       a = $urandom;
       if (ref_trunc(a, v) == 0) a = a | 32'd1;
-      b  = $urandom;
-      lo = ref_trunc(lo + a, v);
-      if (width == RefWidth64) hi ^= b;
-      send(0, index, a, b);
+      b = $urandom;
+      if (number == 0) begin
+        lo[field] = ref_trunc(lo[field] + a, v);
+        hi ^= b;
+      end else begin
+        lo[field] = ref_trunc(lo[field] ^ a, v);
+        hi += b;
+      end
+      send(number, index[field], a, b);
 
       // Keep the queue short without letting it run dry
       if (i % 100000 == 99999) begin
@@ -797,15 +817,22 @@ target_history[i].offset == offset && target_history[i].bits == bits) begin
                         model_writes_base, reads, writes);
     target_run_check("one entry", requests);
     target_latency_check("one entry");
-    check_equal("one entry: RAM_READS", reads, 1);
+
+    // One read and one write; two entries of one word take a second read,
+    // because the first request of the second entry has no source at distance 2
+    expected_reads = (fields == 2) ? 2 : 1;
+    check_equal("one entry: RAM_READS", reads, expected_reads);
     check_equal("one entry: RAM_WRITES", writes, 1);
     check_equal("one entry: wrapper reads",
-                tcms_salu_enable_probe_pkg::ram_reads - probe_reads_base, 1);
+                tcms_salu_enable_probe_pkg::ram_reads - probe_reads_base, expected_reads);
     check_equal("one entry: wrapper writes",
                 tcms_salu_enable_probe_pkg::ram_writes - probe_writes_base, 1);
 
-    // Entry value, worked out here without the model
-    expected = ref_put_entry(prog, 64'd0, ref_entry_offset(prog, index), lo, hi);
+    // Word value, worked out here without the model
+    if (width != RefWidth64) hi = 0;
+    for (int unsigned field = 0; field < fields; field++) begin
+      expected = ref_put_entry(prog, expected, offset[field], lo[field], hi);
+    end
     cpu_read(word_addr, word);
     check_equal("one entry: word", word, expected);
     finish_checks();
