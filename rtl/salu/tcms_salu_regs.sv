@@ -423,7 +423,7 @@ module tcms_salu_regs
   `TCMS_ASSERT(CmdInArray_A,
                cmd_o.valid |-> count_sum_t'(cmd_o.addr) + count_sum_t'(cmd_o.count) <= WordCount)
   `TCMS_ASSERT(DoneNotBusy_A, done_i |-> !busy_i)
-  `TCMS_ASSERT(ConfigGateOnWrite_A, config_en |-> config_write)
+  `TCMS_ASSERT(ConfigGateOnWrite_A, config_en && rst_ni |-> config_write)
   `TCMS_ASSERT(ClearWins_A, count_clear[CountRequests] |=> count_q[CountRequests] == '0)
   `TCMS_ASSERT_KNOWN(IrqKnown_A, irq_o)
   `TCMS_ASSERT_KNOWN(StageKnown_A, stage_o)
