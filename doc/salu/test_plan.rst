@@ -1,0 +1,106 @@
+====================================
+Titania-CMS stateful stage test plan
+====================================
+
+The stage is verified against one transaction-level reference model, ``dv/salu/model/tcms_salu_ref_pkg.sv``, written from the stateful stage interface without reading the RTL. It applies requests and CPU ops one at a time in the order in which they enter the pipeline, with the programs, the staging copy and its checks, errors, the array, CPU read data, every register and counter, and the memory read and write counts of the interface's rules. Its action functions (``dv/salu/model/tcms_salu_ref_alu_pkg.sv``) give the new halves, predicate and result of one request on one entry. Every expected value comes from these two packages.
+
+Every test is listed in ``dv/salu/tests.list`` as required, runs under ``make test`` on a fixed seed, starts from a random register state with assertions on, and ends with ``TEST PASSED`` or ``TEST FAILED``.
+
+Testbench
+=========
+
+The top-level testbench (``dv/salu/top/tb_tcms_salu_top.sv``) drives the request port at full rate and with random gaps, runs an APB master, and checks in every cycle, without any call from the test:
+
+* ``req_ready_o`` against the model, which is low only in the clear, in the three cycles after a region-moving ``APPLY`` and in predicted CPU bubbles;
+* every response exactly 6 cycles after its acceptance (result, predicate and error), and no response otherwise;
+* ``irq_o``, and every APB access phase (``pslverr_o``, and ``prdata_o`` for reads), with ``prdata_o`` 0 and ``pslverr_o`` low outside access phases;
+* outputs low in reset, and the clear ending within 160 cycles of the release.
+
+At the end of every test it reads the whole array through CPU READs and compares it and the counters with the model. A probe bound to ``tcms_ram_1r1w``, ``tcms_pipe_reg`` and ``tcms_clock_gate`` counts the RAM read, write and clear enables, the pipeline-register enables and the clock-gate enables, and the RAM counts are compared with the model's.
+
+The execute unit's datapath has its own testbench (``dv/salu/unit/tb_tcms_salu_alu.sv``), which drives ``tcms_salu_alu`` and ``tcms_salu_result`` directly.
+
+Tests
+=====
+
+Each top-level test runs on the large and the small build unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``salu_smoke``
+     - ``ID``, ``PARAMS``, ``STATUS``, one counter program
+   * - ``salu_widths``
+     - Every width with an adder, then random actions, at full rate and with gaps
+   * - ``salu_errors``
+     - Disabled programs, indices outside the region and at its largest index, a region of the whole index space, a disabling ``APPLY``, ``ERRORS`` and ``REQ_ERROR``
+   * - ``salu_registers``
+     - Reset values, read-write masks, writes to read-only registers, ``CMD`` reading 0, ignored address bits, every unmapped address, RC counters, W1C
+   * - ``salu_interrupts``
+     - Each interrupt source with its enable, W1C in the event cycle and in the first cycle the bit reads 1
+   * - ``salu_random_full``, ``_gaps``, ``_dense``, ``_long``, ``_hot``, ``_test_en``
+     - Random programs and regions of every width, overlapping regions of one width, some refused ``APPLY``\ s, traffic at full rate and with gaps, CPU READ, WRITE, READ_CLEAR and FILL and ``APPLY``\ s under traffic, counter clears, ``CPU_WAIT`` from 0 to 255, on several seeds. ``_test_en`` holds ``test_en_i`` high (small build). ``salu_random_full_small_1`` also runs in Verilator
+   * - ``salu_bubbles``
+     - Every command kind at ``CPU_WAIT`` 0, 1, 2, 5 and 16 under full load, a free cycle just before the bubble, a bubble inside an ``APPLY`` window
+   * - ``salu_fields``
+     - Every width, two and three requests on fields of one word at distances 1, 2 and 3, with exact read and write counts after each (review finding S1)
+   * - ``salu_dependences``
+     - Request, WRITE, READ_CLEAR and fill word as source against request, READ and READ_CLEAR as consumer, at distances 1 to 4, on the same entry, another field and the next word, pinned to exact cycles (review finding S2)
+   * - ``salu_clear_commands``
+     - READ, WRITE and FILL from the first cycle after reset and throughout the clear, all refused, and accepted from the cycle in which ``STATUS.READY`` first reads 1 (review finding S3)
+   * - ``salu_apply_traffic``
+     - Width, base, size and enable changes under full-rate traffic on the same words, ``APPLY`` at -2 to +4 cycles from pinned requests, conditions-only ``APPLY`` with no ready drop, back-to-back ``APPLY`` (review finding S4)
+   * - ``salu_overlap``
+     - Four programs of one width on overlapping regions, alternating at distances 1 to 3
+   * - ``salu_reset_traffic``
+     - Resets in mid-traffic, in a fill, in an ``APPLY`` window and after a command, pulses of one edge, and a request and an APB access in the first cycle after reset
+   * - ``salu_refusals``
+     - ``APPLY`` refused for each reason with exact region-end boundaries, overlap allowed and refused, commands refused while busy (the last busy cycle and the first free one), out of range, with a count of 0 and with OP 6 and 7
+   * - ``salu_rtl_review_runs``
+     - Runs of one to four requests on one word ended by a gap, another word, an error, READ, WRITE, READ_CLEAR or a fill word, followed by requests at distances 1 to 4, with exact counts
+   * - ``salu_rtl_review_storm``
+     - A dense mix on two words: overlapping programs, errors, CPU commands at ``CPU_WAIT`` 0 to 3 and 255, ``APPLY``\ s, counter clears and W1C at random
+   * - ``salu_rtl_review_cpu_edges``, ``_last_busy``
+     - A second command in the last busy cycle and the first free one, commands retried as busy ends under traffic, a fill of the whole array under full load
+   * - ``salu_rtl_review_reset_states``
+     - Reset during a fill, a pending READ_CLEAR, an ``APPLY`` window and with responses in flight
+   * - ``salu_rtl_review_clear_races``
+     - Counter writes and W1C writes at every offset around their events
+   * - ``salu_rtl_review_apply_bubble``, ``_apply_clear``
+     - CPU bubbles around ``APPLY`` windows, region-moving ``APPLY``\ s through the end of the clear
+   * - ``salu_alu_large``, ``_small``, ``_formal``
+     - Execute datapath: every opcode, compare, width and operand select with corner operands (0, 1, the width's maximum, the sign boundaries, equal operands), both condition units enabled and disabled, truth tables, ALU priority, output select, and 1,000,000 random programs. ``salu_alu_large`` also runs in Verilator
+
+Targets
+=======
+
+These tests measure the figures of the interface's Measured figures section, print them, and fail when a requirement is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+   * - ``salu_target_throughput_zipf`` (large and small)
+     - 1,000,000 requests of eight random programs over regions of every width that cover the array, with Zipf 1.1 indices and ``req_valid_i`` always high: requests per cycle, the latency of every response, and the reads and writes against the rules
+   * - ``salu_target_throughput_mixed`` (large and small)
+     - The same with CPU commands at random ``CPU_WAIT`` and ``APPLY``\ s in the run: every window cycle low, every other low cycle a bubble
+   * - ``salu_target_one_entry`` and its variants
+     - 1,000,000 requests on one 64-bit entry (also one 16-bit and one 1-bit entry, two programs on one entry, and two fields of one word): one request per cycle, one RAM read and one RAM write by the counters and by the probe
+   * - ``salu_target_cpu_wait`` (large and small)
+     - One command at ``CPU_WAIT`` of 0, 1, 16 and 255 under full load: one bubble, completion within ``CPU_WAIT + L + 4``
+   * - ``salu_target_reads_writes`` (large twice and small)
+     - 200,000 requests on small overlapping regions with gaps, errors and CPU commands: ``RAM_READS``, ``RAM_WRITES`` and the wrapper's enables equal an independent count of the rules
+   * - ``salu_target_idle`` (large and small)
+     - No RAM, pipeline-register or clock-gate enable from 16 cycles after the last activity, for 256 cycles, after the clear, ``APPLY``\ s, requests, fills, read-and-clear, register accesses, refusals and a reset
+
+Not tested
+==========
+
+* The formal build runs only the datapath testbench (``salu_alu_formal``), not the top-level tests.
+* The 32-bit wrap of the counters.
+* APB transfers with wait states, which the stage never inserts.
+* Unknown values beyond the random two-state start. The RTL review ran its tests and twelve others in four states once, outside ``make test``.
+* Line, branch and cover-point coverage and the formal proofs of the stage come with its sign-off.
