@@ -2,7 +2,9 @@
 
 Titania-CMS is a flow-telemetry sketch for the egress side of a data-center switch port. It counts packets or bytes per 128-bit flow key in a count-min sketch with conservative update, reports heavy hitters once per epoch, and swaps between two copies of its counters without stopping the traffic, so the finished epoch can be written to memory and cleared while the next one counts. It is written in SystemVerilog for one 400 MHz clock and targets ASAP7.
 
-This is version 1.1. It adds a scan test enable (`test_en_i`) and a layout of every unit to version 1.0. The synthesis, gate-level and layout figures below were measured on version 1.1. The measured results were all measured again on it, with the same values. The coverage, formal and CI figures are those of version 1.0, whose RTL differs only in the test enables of the clock gates. Each figure names the make target that measured it.
+The repository also holds the first companion block, a stateful register-array stage for a match-action pipeline, described in its own section below. It is usable alone and shares only the generic wrappers with the sketch.
+
+The sketch is at version 1.1. It adds a scan test enable (`test_en_i`) and a layout of every unit to version 1.0. The synthesis, gate-level and layout figures below were measured on version 1.1. The measured results were all measured again on it, with the same values. The coverage, formal and CI figures are those of version 1.0, whose RTL differs only in the test enables of the clock gates. Each figure names the make target that measured it.
 
 ```
  s_axis (per lane) ─► intake ─► hash ─► scoreboard ─► bank controller ─► update engine ─┐
@@ -48,13 +50,14 @@ The behaviour at the ports and registers is specified in `doc/interface.rst`. Th
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build with its top (`CHECK_PAIRS`) |
-| `make test` | Every test of the test lists (`TEST_LISTS`, by default `dv/tests.list`) in the simulator, in parallel |
+| `make test` | Every test of the test lists (`TEST_LISTS`, by default `dv/tests.list` and `dv/salu/tests.list`) in the simulator, in parallel |
 | `make elab` | Synthesis lint of each build: no latch other than the clock-gate cell, no loop, undriven or multiply driven net |
 | `make coverage` | Line, branch and cover-point coverage in Verilator, of the tests named in the coverage document |
 | `make formal` | SymbiYosys proofs of the update core at the formal build's size |
 | `make mutants` | The mutant tables of deliberate test bugs (`MUTANT_TABLES`), for the units whose tests pass |
 | `make ci` | lint, test, elab, coverage, mutants and formal on job slots shared between them, one per core, closing with one `N passed, N failed` line |
 | `make synth` | Synthesis of the full large build for ASAP7 at 2.5 ns, slow corner |
+| `make synth-salu` | Synthesis of the stateful stage's large build for ASAP7 at 2.5 ns, slow corner |
 | `make pnr` | Layout and equivalence of the large build's units, and the gate-level simulation (`make gatesim`) |
 | `make gatesim` | Synthesis of the small build and its netlist run from unknown state: one top-level test and a reset check |
 | `make formal-deep` | The deeper proofs that take too long for `make ci` |
@@ -64,14 +67,17 @@ The test command is `make ci`, which `.ci/run` runs on a clean clone after insta
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one module per file, with the file lists `tcms_large.f`, `tcms_small.f` and `tcms_formal.f` |
+| `rtl/` | RTL, one module per file, with the file lists `tcms_large.f`, `tcms_small.f` and `tcms_formal.f`, and those of the stateful stage, `tcms_salu_large.f`, `tcms_salu_small.f` and `tcms_salu_formal.f` |
+| `rtl/salu/` | RTL and packages of the stateful stage |
 | `rtl/model/` | Simulation models of the register-file tile and the clock-gate cell |
 | `dv/` | Testbenches (`top`, `core`, `unit`, `common`, `gate`), the reference model (`model`), mutants and test inputs (`tests/cases`) |
+| `dv/salu/` | The stateful stage's reference model, testbenches, test list and mutant table |
 | `doc/` | Interface specification, design guide, design review, test plan, coverage, formal proofs, model checking, mutants |
+| `doc/salu/` | The stateful stage's interface specification, design guide, design review and test plan |
 | `formal/` | SymbiYosys harness, sequential model and properties of the update core |
 | `syn/` | Timing constraints, layout configuration and the layout report reader |
 | `model/` | Murphi models |
-| `sw/` | Register header |
+| `sw/` | Register headers of the sketch (`tcms_regs.h`) and of the stateful stage (`tcms_salu_regs.h`) |
 | `tools/` | Tool commands and notes |
 
 ## Measured results
@@ -138,6 +144,60 @@ One transaction-level reference model (`dv/model`), written from the specificati
 | Gate-level run of the small build's netlist from unknown state at zero delay (`top_smoke_small`, `top_apb_regs_small`, `top_rep_report_backpressure_small` and `top_scan_enable_small`, and a check that every control output is known after reset, on the netlist and on the RTL), on version 1.1 | all four tests pass, every control output known after reset on the netlist and on the RTL | `make gatesim` |
 | Murphi models of the pipeline and the epoch handshake (`doc/model_check.rst`) | all four pass | `make model` |
 
+## Stateful stage
+
+The stateful stage is one stage of a switch's match-action pipeline. It holds an array of 64-bit words in register-file tiles and runs one of eight programmable register actions on one entry of that array for every request: it reads the entry, evaluates two conditions, updates the entry through four predicated ALUs, writes it back and returns a 32-bit result and a predicate, all at one fixed latency of 6 cycles and at one request per clock. Typical uses are per-flow counters and timestamps, Bloom filters, sequence-number checks, flowlet gaps and token state. Its top is `tcms_salu_top`, its ports and registers are specified in `doc/salu/interface.rst` and its design is described in `doc/salu/design.rst`. It has not been signed off yet: its line and branch coverage, formal proofs and layout are still to come, so it is not part of a release.
+
+```
+ req_* ─► input reg ─► decode (D) ─► hazard (R) ─► array tiles ─► execute (M, X, W, H) ─► rsp_*
+           ready reg    programs,     compares,     read, write,   candidate, ALU loop,
+                        APPLY         read skip,    clear          write combining
+                          ▲           forward sel                     │
+ APB4 ◄─► registers ─► access (CPU read, write, read-and-clear, fill, bubbles) ◄──┘
+           │
+           └─► irq_o
+```
+
+- Three builds: large (16,384 words, 20-bit index), small (2,048 words, 17-bit index) and formal (8 words, two programs, for proofs).
+- Entries of 1, 8, 16, 32 or 64 bits packed into words, a region per program, and overlapping regions of one width for several programs on the same entries.
+- Two condition units with six compares and four predicated ALUs with eleven opcodes, saturating add and subtract among them, at every entry width, and an output select with its own truth table.
+- Results equal the sequential order of entry into the pipeline for every dependence, with forwarding at distances 1, 2 and 3 and a history register, so no dependence costs a cycle.
+- Hitless program changes through a staging copy (`CMD.APPLY`), with a three-cycle window only for changes that move a region.
+- CPU read, write, read-and-clear and fill through the pipeline in free cycles, with one bubble after `CPU_WAIT` cycles.
+- Low power: only the addressed tile is enabled, no read for a forwarded field, one write for a run of requests on one word, none for an unchanged word, and 11 clock gates with their own enables on every gated register.
+- APB4 registers with counters of requests, memory reads and writes, errors and bubbles, an interrupt and a C header in `sw/tcms_salu_regs.h`.
+
+Each figure is printed by the test named, which fails when its requirement is missed. The tests run under `make test`.
+
+| Figure | Requirement | Measured | Test |
+|---|---|---|---|
+| Requests per cycle, 1,000,000 requests of random programs and Zipf 1.1 indices, large build | 1, ready low only for bubbles and `APPLY` windows | 1.000000, ready never low | `salu_target_throughput_zipf` |
+| Requests per cycle, 1,000,000 requests on one entry | 1 | 1.000000, ready never low | `salu_target_one_entry` |
+| Latency of every request | exactly L, at most 8 | 6 for all 1,000,000 responses | `salu_target_throughput_zipf`, `salu_target_one_entry` |
+| CPU access under full load, `CPU_WAIT` of 0, 1, 16 and 255 | one bubble, done within `CPU_WAIT` + 10 cycles | one bubble each, done in `CPU_WAIT` + 7 cycles | `salu_target_cpu_wait` |
+| RAM reads and writes, 1,000,000 requests on one entry | one read and one write | one read and one write | `salu_target_one_entry` |
+| RAM reads and writes on the random workload | equal to the specification's rules | equal, by the counters and by the wrapper's enables (987,281 reads and 225,743 writes on the Zipf run) | `salu_target_throughput_zipf`, `salu_target_reads_writes` |
+| RAM, register and clock-gate enables after 16 idle cycles | none | none | `salu_target_idle` |
+
+Synthesis of the large stage by `make synth-salu` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout):
+
+| Figure | Value |
+|---|---|
+| Cells | 31,292 |
+| Register-file tiles | 128 |
+| Flip-flops | 3,623 |
+| Clock gates | 11 |
+| Area | 39,446 um², 35,224 of them in the tiles |
+| Setup timing at 2.5 ns | met, worst slack 895 ps (APB read data), with a period of 1,086 ps by the synthesis estimate of wires, clock tree and port buffers. The X-stage loop from the X record into W has about 1,300 ps of slack |
+
+The stage has one transaction-level reference model (`dv/salu/model`), written from its specification without reading the RTL. The top-level testbench (`dv/salu/top`) drives requests at full rate and with random gaps, checks every response at exactly 6 cycles and `req_ready_o` in every cycle against the model, runs an APB master with CPU commands, fills and `APPLY`s under traffic, resets in mid-traffic with an access in the first cycle after reset, starts from a random register state with assertions on, and compares the whole array and the counters with the model at the end of every test. The execute unit's datapath has its own testbench that sweeps every opcode, compare and width with corner operands. The review findings of the stage's plan each have a required test (`doc/salu/design_review.rst`), and an RTL review added directed tests of its own. The test plan is `doc/salu/test_plan.rst`.
+
+| Check | Result | Command |
+|---|---|---|
+| Tests in `dv/salu/tests.list` | 78 listed, all required, all passing, two of them also in Verilator | `make test` |
+| Mutants (30 deliberate one-line faults, `dv/salu/mutants.tsv`, `doc/mutants.rst`) | 30 killed | `make mutants` |
+| Lint and synthesis lint of the large, small and formal builds | clean | `make lint`, `make elab` |
+
 ## Continuous integration
 
 `.ci/run` installs the packages on a clean clone and runs `make ci`. Its job slots follow the cores that `nproc` reports, so `taskset` limits them as well. The tests, coverage and mutants share the slots, and the proofs hold up to three of them (one on a machine of two or three cores, which then runs the six proof tasks one after another). Lint and the synthesis lint run beside them. Work that another check already does is not repeated:
@@ -159,8 +219,8 @@ The core time of each check (user and system time of the check and all its proce
 | coverage | about 17,300 s, 177 tests in 24 builds (12,935 s measured on 169 of them, and the eight further stress seeds estimated from their first seeds) | 2,584 s, 28 tests in 14 builds | `/usr/bin/time make coverage JOBS=3`, and before the core times that two runs of `make coverage JOBS=3` printed for every test but the further stress seeds, added up |
 | mutants | 778 s, with the named tests also run on the unchanged design and the simulator on one thread | 588 s, less the 190 s of those runs, whose verdicts `make ci` takes from the test run | `/usr/bin/time make mutants JOBS=2 MUTANT_BASELINE=FILE`, with FILE naming only `tcms_update_unit` (about 1 s), so the other seven named tests ran on the unchanged design |
 | formal | 869 s | 869 s, unchanged | `/usr/bin/time make formal FORMAL_JOBS=3` |
-| stateful stage's lint, test, elab and mutants | none | 900 s budgeted, not yet measured | |
-| Total | about 24,000 s (400 minutes) | 8,449 s (141 minutes), with the stage's budget | |
+| stateful stage's test and mutants | none | 697 s: 569 s for its 80 test runs (two of them Verilator runs with their builds) and 128 s for its 30 mutants. Its lint and synthesis lint are in the rows above | the runners' core time of `make test TEST_LIST=dv/salu/tests.list JOBS=5` and of the mutant runner on `dv/salu/mutants.tsv` |
+| Total | about 24,000 s (400 minutes) | 8,246 s (137 minutes), with the stage's 697 s | |
 
 The wall times are projected from these totals by dividing by the number of cores, which assumes that the slots stay busy. On 2 cores that gives about 70 minutes, within the 100 required. The proofs then hold one of the two slots for their 869 s, and the two top-level coverage builds take about 630 s of core time each on up to four compiler jobs. The core times were measured on a shared machine, and the same coverage runs took up to a fifth more core time under a heavier load, which still leaves the projection well within the limit. On 8 cores the total gives about 18 minutes. The longest chains there, the large build's coverage build followed by its longest test (`top_swap_sources`, 181 s of core time) and the proofs' longest task, are shorter than that, so about 18 to 21 minutes are expected against the 30 aimed at.
 
@@ -188,4 +248,8 @@ These are the open points as of this version, each with its reason.
 - Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`, and `make ci` leaves that run to coverage. `make coverage` builds and runs the rest of its tests in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
 - The wall times of `make ci` on 8 and 2 cores given under Continuous integration are projected from the core time of each check, not measured on a full run. The projections (about 70 minutes on 2 cores and 18 on 8) count the stateful stage's checks at a budget of 900 s. The last full run of version 1.0's form took 54 minutes (3,231 s) on 8 cores.
 - Coverage runs 28 chosen tests, so a change to the RTL or the tests can leave a point that only a left-out test reaches, which then fails `make coverage` until that test is added to its list. `RequestsTogether_C` is reached by one test only (`top_swap_sources`).
+- The stateful stage is not signed off. Its line, branch and cover-point coverage, its formal proofs (results equal to the sequential model, CPU operations completing within their bound), its layout and a gate-level run have not been done, so `make coverage`, `make formal`, `make pnr` and `make gatesim` do not cover it.
+- The stateful stage's formal build is checked by lint, the synthesis lint and the datapath test `salu_alu_formal` only; no top-level test runs on it.
+- The stateful stage's counters are not tested across their 32-bit wrap, and its tests start from a random two-state register state. The RTL review ran 28 of its tests in four states once, outside `make test`, with every known-value assertion on.
+- The stateful stage's mutant draw put no row in the array or the top, so a fault there is caught only if a test happens to catch it.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
