@@ -251,5 +251,6 @@ These are the open points as of this version, each with its reason.
 - The stateful stage is not signed off. Its line, branch and cover-point coverage, its formal proofs (results equal to the sequential model, CPU operations completing within their bound), its layout and a gate-level run have not been done, so `make coverage`, `make formal`, `make pnr` and `make gatesim` do not cover it.
 - The stateful stage's formal build is checked by lint, the synthesis lint and the datapath test `salu_alu_formal` only; no top-level test runs on it.
 - The stateful stage's counters are not tested across their 32-bit wrap, and its tests start from a random two-state register state. The RTL review ran 28 of its tests in four states once, outside `make test`, with every known-value assertion on.
+- Two power points of the stateful stage are known and left as they are: the array's clear drives every tile's word 0 in each cycle while the reset is held with the clock running, and the R, M and X records load the whole op for an error, of which only the kind is used. Neither changes a result or the idle figure.
 - The stateful stage's mutant draw put no row in the array or the top, so a fault there is caught only if a test happens to catch it.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
