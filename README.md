@@ -4,7 +4,7 @@ Titania-CMS is a flow-telemetry sketch for the egress side of a data-center swit
 
 The repository also holds the first companion block, a stateful register-array stage for a match-action pipeline, described in its own section below. It is usable alone and shares only the generic wrappers with the sketch.
 
-The sketch is at version 1.1. It adds a scan test enable (`test_en_i`) and a layout of every unit to version 1.0. The synthesis, gate-level and layout figures below were measured on version 1.1. The measured results were all measured again on it, with the same values. The coverage, formal and CI figures are those of version 1.0, whose RTL differs only in the test enables of the clock gates. Each figure names the make target that measured it.
+The sketch is at version 1.1. It adds a scan test enable (`test_en_i`) and a layout of every unit to version 1.0. Every figure below was measured on version 1.1, and the measured results have the same values as on version 1.0. Each figure names the make target that measured it.
 
 ```
  s_axis (per lane) ─► intake ─► hash ─► scoreboard ─► bank controller ─► update engine ─┐
@@ -134,12 +134,12 @@ One transaction-level reference model (`dv/model`), written from the specificati
 
 | Check | Result | Command |
 |---|---|---|
-| Tests in `dv/tests.list` | 193 listed, all required, all passing on version 1.1 (in several `make test` runs, not one full run), also in Verilator where the list asks for it | `make test` |
+| Tests in `dv/tests.list` | 193 listed, all required, all passing in one run of `make ci`, with the tests marked for Verilator run there under coverage | `make test` |
 | Line coverage of the RTL (Verilator blocks) | 100% (381 of 381) | `make coverage` |
 | Branch coverage of the RTL | 99.7% (329 of 330), 15 waived points with reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Test-plan cover points (`doc/test_plan.rst`) | all 56 hit | `make coverage` |
-| Mutants (30 deliberate one-line faults, `doc/mutants.rst`) | 29 killed, 1 proved equivalent, none survived. On version 1.1 the 26 rows of the units with new ports were run again, with the same outcomes | `make mutants` |
-| SymbiYosys proofs of the update core at the formal build's size (two lanes, two rows of eight 8-bit counters, `doc/formal.rst`): results equal the sequential model (free input, depth 12; two updates and one marker, depth 18), nothing lost or doubled across swaps (free input, depth 16), progress (free input, depth 34), RAM and queue bounds (unbounded), 13 cover points | all pass, 593 s on three job slots beside the other checks of `make ci` | `make formal` |
+| Mutants (30 deliberate one-line faults, `doc/mutants.rst`) | 29 killed, 1 proved equivalent, none survived | `make mutants` |
+| SymbiYosys proofs of the update core at the formal build's size (two lanes, two rows of eight 8-bit counters, `doc/formal.rst`): results equal the sequential model (free input, depth 12; two updates and one marker, depth 18), nothing lost or doubled across swaps (free input, depth 16), progress (free input, depth 34), RAM and queue bounds (unbounded), 13 cover points | all pass, 566 s on three job slots beside the other checks of `make ci` | `make formal` |
 | Deeper proofs: swap to depth 17 and two updates to depth 22 | both pass | `make formal-deep` |
 | Gate-level run of the small build's netlist from unknown state at zero delay (`top_smoke_small`, `top_apb_regs_small`, `top_rep_report_backpressure_small` and `top_scan_enable_small`, and a check that every control output is known after reset, on the netlist and on the RTL), on version 1.1 | all four tests pass, every control output known after reset on the netlist and on the RTL | `make gatesim` |
 | Murphi models of the pipeline and the epoch handshake (`doc/model_check.rst`) | all four pass | `make model` |
@@ -222,18 +222,19 @@ The core time of each check (user and system time of the check and all its proce
 | stateful stage's test and mutants | none | 697 s: 569 s for its 80 test runs (two of them Verilator runs with their builds) and 128 s for its 30 mutants. Its lint and synthesis lint are in the rows above | the runners' core time of `make test TEST_LIST=dv/salu/tests.list JOBS=5` and of the mutant runner on `dv/salu/mutants.tsv` |
 | Total | about 24,000 s (400 minutes) | 8,246 s (137 minutes), with the stage's 697 s | |
 
-The wall times are projected from these totals by dividing by the number of cores, which assumes that the slots stay busy. On 2 cores that gives about 70 minutes, within the 100 required. The proofs then hold one of the two slots for their 869 s, and the two top-level coverage builds take about 630 s of core time each on up to four compiler jobs. The core times were measured on a shared machine, and the same coverage runs took up to a fifth more core time under a heavier load, which still leaves the projection well within the limit. On 8 cores the total gives about 18 minutes. The longest chains there, the large build's coverage build followed by its longest test (`top_swap_sources`, 181 s of core time) and the proofs' longest task, are shorter than that, so about 18 to 21 minutes are expected against the 30 aimed at.
+Full runs of `.ci/run` on clean clones with an empty HOME measured the wall times below on this 8-core machine. The 6-core and 2-core runs ran at the same time on disjoint cores. The 2-core run ran on the code before its last fix: its coverage check failed because the coverage waivers still named their lines from before the test-enable ports. The waivers were then moved onto their anchor text again, and the coverage data of that run passes the check with them (`make coverage REPORT_ONLY=1`). The 8-core and 6-core runs ran on the code with the fix, and the README and the documents are all that changed after them.
 
-| Full `.ci/run` | Wall time |
-|---|---|
-| 8 cores | not yet measured |
-| 2 cores (`taskset -c 0,1 bash .ci/run`) | not yet measured |
+| Full `.ci/run` | Wall time | Result |
+|---|---|---|
+| 8 cores | 1,068 s (18 minutes) | 284 passed, 0 failed |
+| 6 cores (`taskset -c 2-7 bash .ci/run`) | 1,600 s (27 minutes) | 284 passed, 0 failed |
+| 2 cores (`taskset -c 0,1 bash .ci/run`) | 4,529 s (75 minutes) | 283 passed, 1 failed (coverage, as described above) |
 
 ## Known issues
 
 These are the open points as of this version, each with its reason.
 
-- Version 1.1 was checked with `make lint`, `make elab`, `make synth`, `make gatesim`, the unit layouts above, the 26 mutants of the changed units and every test of the list, in several runs of `make test`. Coverage, `make ci` and the formal proofs were not run on it. The formal harness was only elaborated with its test enable tied to 0.
+- The formal harness ties the test enable to 0, so the proofs say nothing about the test enable.
 - The layouts of `make pnr` cover every unit one at a time, and no chip-level layout of the large build exists. The connecting logic of `tcms_core` and `tcms_top` is in no layout. The scoreboard and the bank controller are laid out with their stages and banks cut out, so the wires to those boxes are not seen, and their box pins are timed with the same 500 ps port delays as every other unit port. The router's own DRC is the only design-rule check; no KLayout DRC or LVS was run. Power figures use default switching activity, so the saving of the clock gates is not measured.
 - The bank's tile placement needed four layout runs. The rule it now follows (tile pin edges clear of the M4 grid lines and each tile pair on the M5 strap pitch) was worked out from those runs, not from the rule deck, and may need revisiting if the tile or the floorplan changes. The reporter's six tiles are placed by the same rule.
 - The gate-level run (`make gatesim`) uses the small build at zero delay, so it checks no timing. Its netlist runs four top-level tests (`top_smoke_small`, `top_apb_regs_small`, `top_rep_report_backpressure_small` and `top_scan_enable_small`). The probes that count gate enables are not bound to the netlist, so there the scan test checks the results against the reference model but not that every gate saw the test enable. No drain with an error response and no reset under traffic runs on the netlist, and the large build's netlist is not simulated.
@@ -246,7 +247,7 @@ These are the open points as of this version, each with its reason.
 - The interface does not give the cycle in which `STATUS.ACTIVE_COPY` changes after a marker, or what a change of `CTRL.TICK_EN` within the three cycles between a tick edge and its request does. The tests avoid both.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`, and `make ci` leaves that run to coverage. `make coverage` builds and runs the rest of its tests in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
-- The wall times of `make ci` on 8 and 2 cores given under Continuous integration are projected from the core time of each check, not measured on a full run. The projections (about 70 minutes on 2 cores and 18 on 8) count the stateful stage's checks at a budget of 900 s. The last full run of version 1.0's form took 54 minutes (3,231 s) on 8 cores.
+- The 2-core run of `.ci/run` took 75 minutes against the limit of 100, on this machine's cores. A machine with slower cores comes closer to the limit, and each check added to CI adds to that time.
 - Coverage runs 28 chosen tests, so a change to the RTL or the tests can leave a point that only a left-out test reaches, which then fails `make coverage` until that test is added to its list. `RequestsTogether_C` is reached by one test only (`top_swap_sources`).
 - The stateful stage is not signed off. Its line, branch and cover-point coverage, its formal proofs (results equal to the sequential model, CPU operations completing within their bound), its layout and a gate-level run have not been done, so `make coverage`, `make formal`, `make pnr` and `make gatesim` do not cover it.
 - The stateful stage's formal build is checked by lint, the synthesis lint and the datapath test `salu_alu_formal` only; no top-level test runs on it.
