@@ -64,7 +64,6 @@ module tcms_salu_decode
 
   // Program table
   prog_t                        table_q        [Programs];
-  logic                         table_en;
   logic                         table_clk;
   logic                         copy_q;
   prog_num_t                    copy_prog_q;
@@ -180,13 +179,9 @@ module tcms_salu_decode
     end
   end
 
-  // Run the table clock in reset too, so that a reset held low from power-up
-  // with no falling edge still clears the table at a clock edge
-  assign table_en = copy_q || !rst_ni;
-
   tcms_clock_gate u_table_gate (
       .clk_i    (clk_i),
-      .en_i     (table_en),
+      .en_i     (copy_q),
       .test_en_i(test_en_i),
       .clk_o    (table_clk)
   );

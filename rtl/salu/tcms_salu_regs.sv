@@ -168,7 +168,6 @@ module tcms_salu_regs
 
   // Configuration on a clock that runs only for its own writes
   logic                          config_write;
-  logic                          config_en;
   logic                          config_clk;
   prog_t                         stage_q;
   int_t                          int_enable_q;
@@ -288,16 +287,13 @@ module tcms_salu_regs
     cmd_o.count = (cmd_op == CMD_FILL) ? fill_count_q : fill_count_t'(1);
   end
 
-  // Open the configuration clock only for writes to its registers. Every
-  // gated clock here also runs in reset, so that a reset held low from
-  // power-up with no falling edge still clears these flops at a clock edge.
+  // Open the configuration clock only for writes to its registers
   assign config_write = stage_write || (write && index inside {RegIntEnable, RegCpuWait,
       RegCpuAddr, RegFillCount, RegCpuWdataLo, RegCpuWdataHi});
-  assign config_en = config_write || !rst_ni;
 
   tcms_clock_gate u_config_gate (
       .clk_i    (clk_i),
-      .en_i     (config_en),
+      .en_i     (config_write),
       .test_en_i(test_en_i),
       .clk_o    (config_clk)
   );
@@ -381,7 +377,7 @@ module tcms_salu_regs
     end
   end
 
-  assign count_en = (|{count_event, count_clear}) || !rst_ni;
+  assign count_en = |{count_event, count_clear};
 
   tcms_clock_gate u_count_gate (
       .clk_i    (clk_i),
@@ -423,7 +419,6 @@ module tcms_salu_regs
   `TCMS_ASSERT(CmdInArray_A,
                cmd_o.valid |-> count_sum_t'(cmd_o.addr) + count_sum_t'(cmd_o.count) <= WordCount)
   `TCMS_ASSERT(DoneNotBusy_A, done_i |-> !busy_i)
-  `TCMS_ASSERT(ConfigGateOnWrite_A, config_en && rst_ni |-> config_write)
   `TCMS_ASSERT(ClearWins_A, count_clear[CountRequests] |=> count_q[CountRequests] == '0)
   `TCMS_ASSERT_KNOWN(IrqKnown_A, irq_o)
   `TCMS_ASSERT_KNOWN(StageKnown_A, stage_o)
