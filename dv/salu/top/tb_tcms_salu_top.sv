@@ -799,6 +799,8 @@ module tb_tcms_salu_top;
   `include "tb_tcms_salu_resets.svh"
   `include "tb_tcms_salu_targets.svh"
   `include "tb_tcms_salu_rtl_review.svh"
+  `include "tb_tcms_salu_signoff.svh"
+  `include "tb_tcms_salu_closure.svh"
 
   // Name check once every test process has looked at it
   initial begin

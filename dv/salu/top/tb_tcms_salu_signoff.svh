@@ -1,0 +1,1 @@
+// Sign-off tests: clear after reset, counter wrap

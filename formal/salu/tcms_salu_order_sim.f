@@ -1,0 +1,1 @@
+// Order property of the stateful stage for simulation

@@ -1,0 +1,1 @@
+// Port, progress and ready properties of the stateful stage for simulation
