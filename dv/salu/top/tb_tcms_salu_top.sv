@@ -723,9 +723,11 @@ module tb_tcms_salu_top;
     apb_read(RegRamWrites, value);
     apb_read(RegErrors, value);
     apb_read(RegBubbles, value);
+`ifndef TCMS_SALU_NETLIST
     probe_counts();
     check_equal("RAM wrapper reads", ram_reads_seen, model.counters[CountReads].lifetime);
     check_equal("RAM wrapper writes", ram_writes_seen, model.counters[CountWrites].lifetime);
+`endif
     note($sformatf(
          "counters checked%s: %0d reads, %0d writes",
          where,
@@ -781,6 +783,7 @@ module tb_tcms_salu_top;
   bit test_go = 1'b0;
   bit test_end = 1'b0;
   bit test_taken = 1'b0;
+  int unsigned start_reset_cycles = ResetCycles;
 
   // Each test runs in its own process, started by name
   `define TCMS_SALU_TEST(NAME, CALL) \
@@ -818,8 +821,9 @@ module tb_tcms_salu_top;
     note($sformatf(
          "test %s: %0d words, index width %0d, %0d programs", test_name, Words, IndexWidth, Programs
          ));
+    void'($value$plusargs("start_reset=%d", start_reset_cycles));
     #(HalfPeriod / 2) rst_n = 1'b0;
-    reset_and_wait();
+    reset_and_wait(start_reset_cycles);
     test_go = 1'b1;
     wait (test_end);
     if (errors == 0) $display("TEST PASSED: %s", test_name);

@@ -100,6 +100,9 @@ module tcms_salu_enable_probe #(
 
 endmodule
 
+// A netlist run leaves the probes out, because it has none of these modules
+`ifndef TCMS_SALU_NETLIST
+
 bind tcms_ram_1r1w tcms_salu_enable_probe #(
     .Kind(0)
 ) u_salu_enable_probe (
@@ -129,3 +132,5 @@ bind tcms_clock_gate tcms_salu_enable_probe #(
     .clr_i(1'b0),
     .en_i (en_i)
 );
+
+`endif
