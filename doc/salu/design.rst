@@ -99,7 +99,7 @@ The staging copy lives in the registers unit. An ``APPLY`` is checked combinatio
 Reset and clear
 ===============
 
-Every valid bit, counter and control register is reset asynchronously, and no payload register needs a reset because its valid bit guards it. After reset the array unit drives the wrapper's clear, which zeroes one word address in every tile per cycle, for ``ClearCycles`` cycles (128, or the words of the formal build). Ready and ``STATUS.READY`` rise together after it, and the registers unit refuses CPU commands until then.
+Every valid bit, counter and control register is reset asynchronously, and no payload register needs a reset because its valid bit guards it. A stage held in reset with its clock running makes no tile access at all. The array unit starts the clear with its own reset flop (``clear_q``), which is set at the first edge after the release. From the next edge on, the wrapper's clear zeroes one word address in every tile per cycle, for ``ClearCycles`` cycles (128, or the words of the formal build). Ready and ``STATUS.READY`` rise together at the edge that clears the last address, which is edge 129 after the release (edge 9 in the formal build), and the registers unit refuses CPU commands until then.
 
 Power
 =====

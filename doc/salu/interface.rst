@@ -394,7 +394,7 @@ Reset
 
 The stage has one clock and one reset. The reset is asynchronous, and a low pulse that spans one rising edge of ``clk_i`` is enough. While ``rst_ni`` is low, ``req_ready_o``, ``rsp_valid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low and every register returns to its reset value. Every program is disabled with all its fields 0, the staging registers are 0, and a CPU command in progress is abandoned. The array's contents are lost.
 
-After ``rst_ni`` rises, the stage clears the array to zero. This takes 128 cycles (8 in the formal build) plus a few. ``STATUS.READY`` is 0 meanwhile, ``req_ready_o`` is low, and CPU commands are refused. ``req_ready_o`` rises in the cycle in which ``STATUS.READY`` first reads 1, unless a bubble or an ``APPLY`` window holds it low. The registers answer from the first cycle after reset. ``pready_o`` is high from the second cycle after reset, so a transfer whose setup phase falls in the first cycle completes normally.
+While ``rst_ni`` is low, the stage makes no SRAM access and enables no pipeline register or clock gate, also when ``clk_i`` keeps running. After ``rst_ni`` rises, the stage clears the array to zero, starting at the first rising edge of ``clk_i``. This takes 128 cycles (8 in the formal build) plus a few. ``STATUS.READY`` is 0 meanwhile, ``req_ready_o`` is low, and CPU commands are refused. ``req_ready_o`` rises in the cycle in which ``STATUS.READY`` first reads 1, unless a bubble or an ``APPLY`` window holds it low. The registers answer from the first cycle after reset. ``pready_o`` is high from the second cycle after reset, so a transfer whose setup phase falls in the first cycle completes normally.
 
 Registers
 =========
