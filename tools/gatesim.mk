@@ -28,6 +28,24 @@ RTL_SIM = $(SIM) sim --timescale 1ns/1ps -f rtl/tcms_$(GATESIM_BUILD).f -f rtl/s
 GATESIM_TOP_TB = -f dv/gate/tb_tcms_top_netlist.f --top tb_tcms_top
 GATESIM_RESET_TB = -f dv/gate/tb_tcms_gate_reset.f --top tb_tcms_gate_reset
 
+# The stateful stage's small build. Its netlist runs the stage's top-level
+# testbench without the probes bound into internal modules, and its own reset
+# check. The tests cover the register map, random programs with and without
+# gaps, CPU bubbles and resets under traffic.
+SALU_GATESIM_BUILD ?= salu_small
+SALU_GATESIM_LIST ?= dv/salu/tests.list
+SALU_GATESIM_TESTS ?= salu_smoke_small salu_registers_small salu_random_full_small_2 \
+  salu_random_gaps_small_1 salu_bubbles_small salu_reset_traffic_small_1
+SALU_GATESIM_NETLIST = $(GATESIM_DIR)/tcms_salu_top_$(SALU_GATESIM_BUILD).v
+SALU_GATESIM_CFG = rtl/salu/tcms_salu_cfg_pkg_$(patsubst salu_%,%,$(SALU_GATESIM_BUILD)).sv
+SALU_GATESIM_SOURCES = $(wildcard rtl/salu/*.sv rtl/*.sv rtl/*.svh) \
+  rtl/tcms_$(SALU_GATESIM_BUILD).f $(SYNTH_SCRIPT) syn/constraints.sdc
+SALU_GATE_SIM = $(SIM) sim --timescale 1ns/1ps -nospecify +incdir+rtl \
+  $(SALU_GATESIM_CFG) $(SALU_GATESIM_NETLIST) $(GATESIM_LIBS)
+SALU_RTL_SIM = $(SIM) sim --timescale 1ns/1ps -f rtl/tcms_$(SALU_GATESIM_BUILD).f -f rtl/sim_models.f
+SALU_GATESIM_TOP_TB = -f dv/salu/gate/tb_tcms_salu_netlist.f --top tb_tcms_salu_top
+SALU_GATESIM_RESET_TB = -f dv/salu/gate/tb_tcms_salu_gate_reset.f --top tb_tcms_salu_gate_reset
+
 # A run passes on exit 0 with its pass line and no error line. A run without
 # a limit in the test list stops after GATESIM_LIMIT seconds.
 GATESIM_LIMIT ?= 600
@@ -35,25 +53,33 @@ GATESIM_JUDGE = grep -q '^TEST PASSED' $(1) && ! grep -Eq '^(ERROR|FATAL)|TEST F
 
 .PHONY: gatesim gatesim-netlist
 
-gatesim-netlist: $(GATESIM_NETLIST)
+gatesim-netlist: $(GATESIM_NETLIST) $(SALU_GATESIM_NETLIST)
 
-$(GATESIM_NETLIST): $(GATESIM_SOURCES)
+# Synthesize build $(1) with top $(2) into the netlist $@
+define GATESIM_SYNTH
 	@mkdir -p $(GATESIM_DIR)
-	@echo "gatesim: synthesizing the $(GATESIM_BUILD) build"
+	@echo "gatesim: synthesizing the $(1) build"
 	@rm -f $@
 	@start=$$(date +%s); \
-	if ! $(call SYNTH_RUN,$(GATESIM_BUILD),$(abspath $(GATESIM_DIR))) > $(GATESIM_DIR)/synth_$(GATESIM_BUILD).log 2>&1; then \
-	  echo "gatesim: synthesis failed, see $(GATESIM_DIR)/synth_$(GATESIM_BUILD).log" >&2; rm -f $@; exit 1; \
+	if ! $(call SYNTH_RUN,$(1),$(abspath $(GATESIM_DIR)),$(2)) > $(GATESIM_DIR)/synth_$(1).log 2>&1; then \
+	  echo "gatesim: synthesis failed, see $(GATESIM_DIR)/synth_$(1).log" >&2; rm -f $@; exit 1; \
 	fi; \
 	echo "gatesim: synthesis done in $$(( $$(date +%s) - start )) s"
 	@[ -s $@ ] || { echo "gatesim: synthesis wrote no netlist $@" >&2; exit 1; }
+endef
+
+$(GATESIM_NETLIST): $(GATESIM_SOURCES)
+	$(call GATESIM_SYNTH,$(GATESIM_BUILD),tcms_top)
+
+$(SALU_GATESIM_NETLIST): $(SALU_GATESIM_SOURCES)
+	$(call GATESIM_SYNTH,$(SALU_GATESIM_BUILD),tcms_salu_top)
 
 # Run the netlist tests, then the reset check on the netlist and on the RTL.
 # Each netlist test takes its seed, DPI-C file, plusargs and wall-time limit
 # from the test list but not its random start state, so the netlist starts
 # unknown. A test missing from the list, or of another build or testbench,
-# fails the target.
-gatesim: $(GATESIM_NETLIST)
+# fails the target. The stateful stage follows in the same way.
+gatesim: $(GATESIM_NETLIST) $(SALU_GATESIM_NETLIST)
 	@if [ ! -d "$(CELL_MODEL_DIR)" ] || [ -z "$(GATESIM_CELLS)" ]; then \
 	  echo "gatesim: no cell models in '$(CELL_MODEL_DIR)' (is FLOW_HOME set?)" >&2; exit 1; \
 	fi
@@ -74,23 +100,34 @@ gatesim: $(GATESIM_NETLIST)
 	    grep -E -m 3 '^(ERROR|FATAL)|TEST FAILED' $$log; status=1; \
 	  fi; \
 	}; \
-	for test in $(GATESIM_TESTS); do \
-	  line=$$(awk -v name=$$test '$$1 == name' $(TEST_LIST)); \
-	  set -- $$line; \
-	  if [ "$$1" != "$$test" ] || [ "$$2" != "$(GATESIM_BUILD)" ] || [ "$$3" != tb_tcms_top ]; then \
-	    echo "gatesim: netlist_$$test FAIL, not a tb_tcms_top test of the $(GATESIM_BUILD) build in $(TEST_LIST)"; \
-	    status=1; continue; \
+	listed() { \
+	  test=$$1; list=$$2; build=$$3; top=$$4; shift 4; \
+	  line=$$(awk -v name=$$test '$$1 == name' $$list); \
+	  set -- $$line "--" "$$@"; \
+	  if [ "$$1" != "$$test" ] || [ "$$2" != "$$build" ] || [ "$$3" != "$$top" ]; then \
+	    echo "gatesim: netlist_$$test FAIL, not a $$top test of the $$build build in $$list"; \
+	    status=1; return; \
 	  fi; \
 	  seed=$$5; limit=$(GATESIM_LIMIT); options=""; shift 6; \
-	  for field in "$$@"; do \
-	    case $$field in \
-	      c=*) options="$$options $${field#c=} -sv_lib $(ZLIB_LIB)";; \
-	      timeout=*) limit=$${field#timeout=};; \
-	      +*) options="$$options $$field";; \
+	  while [ "$$1" != "--" ]; do \
+	    case $$1 in \
+	      c=*) options="$$options $${1#c=} -sv_lib $(ZLIB_LIB)";; \
+	      timeout=*) limit=$${1#timeout=};; \
+	      +*) options="$$options $$1";; \
 	    esac; \
+	    shift; \
 	  done; \
-	  run netlist_$$test $$limit $(GATE_SIM) $(GATESIM_TOP_TB) --seed $$seed $$options; \
+	  shift; \
+	  run netlist_$$test $$limit "$$@" --seed $$seed $$options; \
+	}; \
+	for test in $(GATESIM_TESTS); do \
+	  listed $$test $(TEST_LIST) $(GATESIM_BUILD) tb_tcms_top $(GATE_SIM) $(GATESIM_TOP_TB); \
 	done; \
 	run netlist_reset_$(GATESIM_BUILD) $(GATESIM_LIMIT) $(GATE_SIM) $(GATESIM_RESET_TB); \
 	run rtl_reset_$(GATESIM_BUILD) $(GATESIM_LIMIT) $(RTL_SIM) $(GATESIM_RESET_TB); \
+	for test in $(SALU_GATESIM_TESTS); do \
+	  listed $$test $(SALU_GATESIM_LIST) $(SALU_GATESIM_BUILD) tb_tcms_salu_top $(SALU_GATE_SIM) $(SALU_GATESIM_TOP_TB); \
+	done; \
+	run netlist_reset_$(SALU_GATESIM_BUILD) $(GATESIM_LIMIT) $(SALU_GATE_SIM) $(SALU_GATESIM_RESET_TB); \
+	run rtl_reset_$(SALU_GATESIM_BUILD) $(GATESIM_LIMIT) $(SALU_RTL_SIM) $(SALU_GATESIM_RESET_TB); \
 	exit $$status
