@@ -14,7 +14,8 @@ The top-level testbench (``dv/salu/top/tb_tcms_salu_top.sv``) drives the request
 * ``req_ready_o`` against the model, which is low only in the clear, in the three cycles after a region-moving ``APPLY`` and in predicted CPU bubbles;
 * every response exactly 6 cycles after its acceptance (result, predicate and error), and no response otherwise;
 * ``irq_o``, and every APB access phase (``pslverr_o``, and ``prdata_o`` for reads), with ``prdata_o`` 0 and ``pslverr_o`` low outside access phases;
-* outputs low in reset, and the clear ending within 160 cycles of the release.
+* outputs low in reset, and the clear ending within 160 cycles of the release;
+* no RAM, pipeline-register or clock-gate enable at any clock edge that sees ``rst_ni`` low, counted by the probe below.
 
 At the end of every test it reads the whole array through CPU READs and compares it and the counters with the model. A probe bound to ``tcms_ram_1r1w``, ``tcms_pipe_reg`` and ``tcms_clock_gate`` counts the RAM read, write and clear enables, the pipeline-register enables and the clock-gate enables, and the RAM counts are compared with the model's.
 
@@ -70,6 +71,10 @@ Each top-level test runs on the large and the small build unless the table says 
      - Counter writes and W1C writes at every offset around their events
    * - ``salu_rtl_review_apply_bubble``, ``_apply_clear``
      - CPU bubbles around ``APPLY`` windows, region-moving ``APPLY``\ s through the end of the clear
+   * - ``salu_reset_hold``
+     - ``rst_ni`` held low for 300 cycles at the start and for 200 to 400 cycles four times in mid-test, with the clock running, requests waiting on the port and random APB transfers driven through the reset, asserted in the middle of a cycle and just after an edge. No enable is seen in reset, the clear then makes exactly 128 clear edges (the words of the array below 128), a STATUS read set up in the release cycle completes, and the array reads all zero after a fill of the whole array
+   * - ``salu_counter_wrap``
+     - Each of ``REQUESTS``, ``RAM_READS``, ``RAM_WRITES``, ``ERRORS`` and ``BUBBLES`` preset to ``0xFFFFFFFD`` in the stage and in the model, then read after each of five single events (so at ``0xFFFFFFFF``, 0 and 2), cleared by a write and read after one more event. ``REQUESTS`` and ``ERRORS`` also cross the wrap in a burst at full rate. The events are requests, error requests, CPU READs and WRITEs, and CPU bubbles at ``CPU_WAIT`` 0
    * - ``salu_alu_large``, ``_small``, ``_formal``
      - Execute datapath: every opcode, compare, width and operand select with corner operands (0, 1, the width's maximum, the sign boundaries, equal operands), both condition units enabled and disabled, truth tables, ALU priority, output select, and 1,000,000 random programs. ``salu_alu_large`` also runs in Verilator
 
@@ -96,11 +101,29 @@ These tests measure the figures of the interface's Measured figures section, pri
    * - ``salu_target_idle`` (large and small)
      - No RAM, pipeline-register or clock-gate enable from 16 cycles after the last activity, for 256 cycles, after the clear, ``APPLY``\ s, requests, fills, read-and-clear, register accesses, refusals and a reset
 
+Netlist run
+===========
+
+``make gatesim`` synthesizes the small build and runs its netlist with the platform's cell models and no timing, from unknown values (no random two-state start). The netlist uses its own file list (``dv/salu/gate/tb_tcms_salu_netlist.f``), which defines ``TCMS_SALU_NETLIST`` and leaves out every probe and property bound into internal modules. It runs these tests of ``dv/salu/tests.list`` with their seeds and plusargs, checked against the reference model as in ``make test``:
+
+* ``salu_smoke_small``, ``salu_registers_small``;
+* ``salu_random_full_small_2``, ``salu_random_gaps_small_1``;
+* ``salu_bubbles_small``, ``salu_reset_traffic_small_1``.
+
+A reset check (``dv/salu/gate/tb_tcms_salu_gate_reset.sv``) then runs on the netlist and on the RTL, both from unknown values. It holds ``rst_ni`` low for 8 cycles and checks that ``req_ready_o``, ``rsp_valid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low. For 300 cycles after the release it checks that these outputs are known in every cycle, that ``pready_o`` is high from the second cycle, that ``prdata_o`` is 0 and that ``req_ready_o`` rises 128 to 160 cycles after the release and stays high. It then reads ``ID``, ``PARAMS`` and ``STATUS``, sends one request to a disabled program, and checks its error response 6 cycles later and the ``REQUESTS`` and ``ERRORS`` counts. The unknown bits of ``rsp_result_o``, ``rsp_pred_o`` and ``rsp_error_o``, which carry no meaning while ``rsp_valid_o`` is low, are printed and not checked.
+
+The netlist run does not check:
+
+* the probe counts, so neither the RAM wrapper enables against the model's reads and writes, nor the enables in reset, nor the idle figure;
+* the concurrent assertions of the RTL and the simulation copies of the proofs, which synthesis drops;
+* the counter wrap, whose preset needs the counter register;
+* timing, because the cell models run without delays.
+
 Not tested
 ==========
 
 * The formal build runs only the datapath testbench (``salu_alu_formal``), not the top-level tests.
-* The 32-bit wrap of the counters.
+* Counting a counter up to its wrap. ``salu_counter_wrap`` presets the counter register through the testbench, because 2\ :sup:`32` events cannot be simulated.
 * APB transfers with wait states, which the stage never inserts.
-* Unknown values beyond the random two-state start. The RTL review ran its tests and twelve others in four states once, outside ``make test``.
+* Unknown values beyond the random two-state start in ``make test``. The netlist run below starts from unknown values, and the RTL review ran its tests and twelve others in four states once, outside ``make test``.
 * Line, branch and cover-point coverage and the formal proofs of the stage come with its sign-off.
