@@ -6,8 +6,12 @@
 export PLATFORM    = asap7
 export DESIGN_NAME = $(PNR_UNIT)
 
-# Sources, for synthesis
+# Sources, for synthesis: the stateful stage's large build or the sketch's
+ifneq ($(filter tcms_salu_%,$(PNR_UNIT)),)
+PNR_FILE_LIST = $(PNR_ROOT)/rtl/tcms_salu_large.f
+else
 PNR_FILE_LIST = $(PNR_ROOT)/rtl/tcms_large.f
+endif
 export VERILOG_FILES        = $(addprefix $(PNR_ROOT)/,$(filter rtl/%.sv,$(shell cat $(PNR_FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
 export VERILOG_DEFINES      = -DSYNTHESIS
@@ -53,10 +57,13 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/unit_report.tcl
 # and M5 alone it needed 360 um, and the clock tree over that die was so
 # skewed that the ports missed hold by up to 139 ps. The scoreboard without
 # its stages has about 4,000 ports, and a side of 100 um gives 8,300.
+# The stateful stage holds 128 tiles of 281 um2 and about 4,000 um2 of logic.
+# At 30% its die is about 370 um square, which holds the tile array of eight
+# column pairs nine tiles high (339 by 334 um) with the logic in the channels.
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
-ifneq ($(filter tcms_bank tcms_reporter,$(PNR_UNIT)),)
+ifneq ($(filter tcms_bank tcms_reporter tcms_salu_top,$(PNR_UNIT)),)
 export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.50
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/macro_placement.tcl

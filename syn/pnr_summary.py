@@ -29,6 +29,7 @@ def parse_unit_report(path):
         "area": re.compile(r"^area um2: ([0-9.]+)$"),
     }
     slack = re.compile(r"^corner (\w+) (setup|hold) worst (-?[0-9.]+) total (-?[0-9.]+)$")
+    die = re.compile(r"^die um: ([0-9.]+) by ([0-9.]+)$")
     mask = re.compile(r"^corner (\w+) write mask setup worst (-?[0-9.]+|none)$")
     figures = {}
     for line in read_lines(path):
@@ -38,6 +39,10 @@ def parse_unit_report(path):
                 figures[key] = float(match.group(1))
                 break
         else:
+            match = die.match(line)
+            if match:
+                figures["die"] = (float(match.group(1)), float(match.group(2)))
+                continue
             match = mask.match(line)
             if match:
                 worst = match.group(2)
@@ -83,6 +88,69 @@ def parse_drc(path):
     return count
 
 
+def netlist_ports(path, top):
+    """Bits of every port of module top, as (name, direction)"""
+    declaration = re.compile(
+        r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(\\\S+|[^\s;]+)\s*;")
+    ports = []
+    inside = False
+    for line in read_lines(path):
+        if not inside:
+            inside = re.match(rf"^\s*module\s+\\?{re.escape(top)}\b", line) is not None
+            continue
+        if re.match(r"^\s*endmodule\b", line):
+            break
+        match = declaration.match(line)
+        if not match:
+            continue
+        direction, msb, lsb, name = match.groups()
+        name = name.lstrip("\\")
+        if msb is None:
+            ports.append((name, direction))
+        else:
+            low, high = sorted((int(msb), int(lsb)))
+            ports += [(f"{name}[{bit}]", direction) for bit in range(low, high + 1)]
+    if not ports:
+        raise ReportError(f"{path}: no ports of module {top}")
+    return ports
+
+
+def sdc_ports(command):
+    names = []
+    for braced, bare in re.findall(r"\[get_ports (?:\{([^}]*)\}|([^\s\]]+))\]", command):
+        names += [name.replace("\\", "") for name in (braced or bare).split()]
+    return names
+
+
+def parse_port_delays(sdc_path, netlist_path, top):
+    """Ports that lack a minimum or a maximum delay, leaving out clocks and
+    ports with a false path"""
+    delays = {}
+    exempt = set()
+    for line in read_lines(sdc_path):
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] in ("set_input_delay", "set_output_delay"):
+            kinds = {kind for kind in ("min", "max") if f"-{kind}" in fields} or {"min", "max"}
+            for name in sdc_ports(line):
+                delays.setdefault((fields[0], name), set()).update(kinds)
+        elif fields[0] == "create_clock" or (fields[0] == "set_false_path" and
+                                             ("-from" in fields or "-to" in fields)):
+            exempt.update(sdc_ports(line))
+    missing = []
+    timed = 0
+    for name, direction in netlist_ports(netlist_path, top):
+        if name in exempt:
+            continue
+        command = "set_input_delay" if direction == "input" else "set_output_delay"
+        if delays.get((command, name), set()) == {"min", "max"}:
+            timed += 1
+        else:
+            missing.append(name)
+    return timed, sorted(exempt), missing
+
+
 def parse_key_file(path, key):
     for line in read_lines(path):
         match = re.match(rf"^{key}: (\S+)$", line)
@@ -95,6 +163,9 @@ def summarize(unit_dir, unit):
     reports = unit_dir / "layout" / "reports" / "asap7" / unit / "base"
     figures = parse_unit_report(reports / "6_unit.rpt")
     figures["drc"] = parse_drc(reports / "5_route_drc.rpt")
+    results = unit_dir / "layout" / "results" / "asap7" / unit / "base"
+    figures["ports_timed"], figures["ports_exempt"], figures["ports_missing"] = \
+        parse_port_delays(results / "6_final.sdc", results / "6_final.v", unit)
     for corner in CORNERS:
         figures[f"{corner}_power"] = parse_power(reports / f"6_power_{corner}.rpt")
     figures["equivalence"] = int(parse_key_file(unit_dir / "equiv" / "result.txt", "exit"))
@@ -112,6 +183,8 @@ def failures(figures):
         for check in ("setup", "hold"):
             if figures[f"{corner}_{check}_worst"] < 0:
                 found.append(f"negative {check} slack at {corner}")
+    if figures["ports_missing"]:
+        found.append(f"{len(figures['ports_missing'])} ports without a minimum and a maximum delay")
     if figures["equivalence"] != 0:
         found.append(f"equivalence exit {figures['equivalence']}")
     return found
@@ -154,6 +227,16 @@ def main():
                "pass" if figures["equivalence"] == 0 else "FAIL",
                str(figures["seconds"]))
         print(" | ".join(row))
+        if "die" in figures:
+            print(f"{unit}: die {figures['die'][0]:.1f} by {figures['die'][1]:.1f} um")
+        else:
+            print(f"{unit}: die size not in its report, which predates that line")
+        print(f"{unit}: {figures['ports_timed']} port bits with a minimum and a maximum delay, "
+              f"{len(figures['ports_missing'])} without, clocks and false paths left out: "
+              f"{' '.join(figures['ports_exempt']) or 'none'}")
+        if figures["ports_missing"]:
+            print(f"{unit}: ports without both delays: {' '.join(figures['ports_missing'][:20])}"
+                  + (" ..." if len(figures["ports_missing"]) > 20 else ""))
         if figures["macros"] and figures["WC_mask_worst"] is None:
             print(f"{unit}: tile write masks tied, no timed path")
         elif figures["macros"]:

@@ -22,8 +22,13 @@ foreach net [$block getNets] {
 puts $report_file "signal nets: $signal_nets"
 puts $report_file "routed nets: $routed_nets"
 
-# Count cells and their area, leaving out fillers and taps
+# Give the die size
 set dbu [$block getDbUnitsPerMicron]
+set die [$block getDieArea]
+puts $report_file [format "die um: %.3f by %.3f" \
+  [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+
+# Count cells and their area, leaving out fillers and taps
 set cells 0
 set macros 0
 set clock_gates 0
