@@ -1,8 +1,11 @@
 # Layout and equivalence of single units of the large build
 
 PNR_EXE = $(shell command -v $(PNR))
+
+# The sketch's units, then the stateful stage laid out whole
 PNR_UNITS ?= tcms_intake tcms_hash tcms_scoreboard tcms_sb_tags tcms_sb_match tcms_sb_issue \
-  tcms_bank_ctrl tcms_bank tcms_update tcms_epoch tcms_drain tcms_reporter tcms_regs
+  tcms_bank_ctrl tcms_bank tcms_update tcms_epoch tcms_drain tcms_reporter tcms_regs \
+  tcms_salu_top
 PNR_CORES ?= 3
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_SYNTH_OPTIONS = -effort medium -goal speed
