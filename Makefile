@@ -133,7 +133,8 @@ synth-salu:
 # Lay out each unit alone at the large build's widths, because the whole
 # block is past the cell count that one layout run takes, then run the
 # netlist of the small build. A unit that holds other units leaves them out
-# as black boxes (syn/boxes.mk).
+# as black boxes (syn/boxes.mk). The stateful stage is the last unit, laid
+# out whole.
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
