@@ -66,8 +66,10 @@ def one_line_list(fields):
 def lint_command(fields):
     """Return the elaboration command that tells whether a copy builds."""
     build, top, tb_list = fields[1:4]
-    command = ["slang", "--quiet", "-f", f"rtl/tcms_{build}.f", "-f", "rtl/sim_models.f",
-               "-f", tb_list, "--top", top]
+    # The stage's counter-wrap test forces one counter of the register unit's
+    # array, which the simulator takes and slang refuses by default
+    command = ["slang", "--quiet", "-Wno-bad-procedural-force", "-f", f"rtl/tcms_{build}.f",
+               "-f", "rtl/sim_models.f", "-f", tb_list, "--top", top]
     for field in fields[6:]:
         if field.startswith("param:"):
             command += ["-G", field[len("param:"):]]
