@@ -717,17 +717,32 @@ def main():
                              "list, then add rows until each class has its share")
     parser.add_argument("--candidates", action="store_true",
                         help="print every candidate line with its class and first operator")
+    parser.add_argument("--units", default="",
+                        help="comma-separated units of a later draw, which adds --rows rows "
+                             "from these units alone")
+    parser.add_argument("--rows", type=int, default=0,
+                        help="rows of a later draw, shared evenly by its units and by the "
+                             "two classes within each unit")
     args = parser.parse_args()
     block = mutant_table.BLOCKS[args.block]
+    if bool(args.rows) != bool(args.units) and not (args.units and args.candidates):
+        raise SystemExit("draw: --units and --rows go together")
     args.table = args.table or block["table"]
     args.removed = args.removed or block["removed"]
     args.seed = args.seed or block["seed"]
 
     # Collect the candidate lines
+    units = [u for u in args.units.split(",") if u]
+    known = [name for name, _, _ in block["units"]]
+    for unit in units:
+        if unit not in known:
+            raise SystemExit(f"draw: {unit} is not a unit of {args.block}: {', '.join(known)}")
     try:
         found = candidates(args.root, block)
     except ParseError as err:
         raise SystemExit(f"draw: {err}")
+    if units:
+        found = [item for item in found if item[0] in units]
     print(f"Found {len(found)} candidate lines in {len({rel for _, rel, _ in found})} files: "
           + ", ".join(f"{sum(1 for _, _, line in found if line.klass == klass)} {klass}"
                       for klass in CLASSES))
@@ -741,6 +756,12 @@ def main():
     # Move rows that did not build or lost their line to the removed list
     rows = mutant_table.read_table(args.table)
     removed = mutant_table.read_removed(args.removed)
+    if units:
+        if args.add:
+            raise SystemExit("draw: --add replaces removed rows and takes no --units")
+        added = draw_units(args, block, units, found, rows, removed)
+        write_draw(args, rows, removed, added)
+        return 0
     if rows and not args.add:
         raise SystemExit(f"draw: {args.table} already holds {len(rows)} rows; the lines are "
                          "drawn once, and --add only replaces removed rows")
@@ -791,7 +812,87 @@ def main():
             raise SystemExit(f"draw: too few {klass} lines take an operator")
         print(f"{klass}: {redrawn} lines redrawn because no operator applies")
 
-    # Write the table
+    write_draw(args, rows, removed, added)
+    return 0
+
+
+def new_row(block, number, unit, rel, line, klass, fault):
+    operator, new_text = fault
+    return {
+        "id": f"{block['prefix']}{number:02d}",
+        "unit": unit,
+        "file": rel,
+        "line": str(line.number),
+        "class": klass,
+        "operator": operator,
+        "old": line.text.strip(),
+        "new": new_text.strip(),
+        "test": mutant_table.unit_test(unit),
+        "outcome": "not run",
+        "note": "",
+    }
+
+
+def draw_units(args, block, units, found, rows, removed):
+    """Draw rows from some units alone, shared evenly by unit and class, and return them."""
+    shares = len(units) * len(CLASSES)
+    if args.rows % shares:
+        raise SystemExit(f"draw: {args.rows} rows do not share evenly among {len(units)} units "
+                         f"and {len(CLASSES)} classes")
+    share = args.rows // shares
+    taken = {(r["file"], r["old"]) for r in rows + removed}
+    number = next_number(rows + removed)
+    added = []
+    orders = {}
+    pools = {}
+    got = {(unit, klass): 0 for unit in units for klass in CLASSES}
+
+    def walk(klass, unit_wanted, want):
+        """Take lines of a class in shuf order for the units that still want some."""
+        nonlocal number
+        for key in orders[klass]:
+            if all(want(unit) <= 0 for unit in units):
+                return
+            unit, rel, line = pools[klass][key]
+            if want(unit) <= 0 or (rel, line.text.strip()) in taken:
+                continue
+            fault = pick_fault(line, lambda text: elaborates(args.root, block, rel, line.number, text))
+            if not fault:
+                print(f"Redrawn {klass} {key}: no operator applies to {line.text.strip()!r}")
+                taken.add((rel, line.text.strip()))
+                continue
+            added.append(new_row(block, number, unit, rel, line, klass, fault))
+            number += 1
+            got[(unit, unit_wanted(klass))] += 1
+            taken.add((rel, line.text.strip()))
+
+    # Walk each class in shuf order until every unit has its share
+    for klass in CLASSES:
+        pools[klass] = {f"{rel}:{line.number}": (unit, rel, line)
+                        for unit, rel, line in found if line.klass == klass}
+        orders[klass] = shuffled(sorted(pools[klass]), args.seed) if pools[klass] else []
+    for klass in CLASSES:
+        walk(klass, lambda k: k, lambda unit, k=klass: share - got[(unit, k)])
+
+    # Make up a class that runs short from the other class of the same unit
+    for klass in CLASSES:
+        other = CLASSES[1 - CLASSES.index(klass)]
+        for unit in units:
+            short = share - got[(unit, klass)]
+            if short > 0:
+                print(f"{unit}: {got[(unit, klass)]} of {share} {klass} lines take an operator, "
+                      f"so {short} more come from its {other} lines")
+        walk(other, lambda k, short_class=klass: short_class,
+             lambda unit, k=klass: share - got[(unit, k)])
+    for unit in units:
+        total = sum(got[(unit, klass)] for klass in CLASSES)
+        if total < share * len(CLASSES):
+            raise SystemExit(f"draw: too few lines of {unit} take an operator")
+    return added
+
+
+def write_draw(args, rows, removed, added):
+    """Print the drawn rows and write the table."""
     for row in added:
         print(f"Drew {row['id']} {row['class']:7s} {row['unit']:10s} {row['file']}:{row['line']} "
               f"[{row['operator']}] {row['old']}  ->  {row['new']}")
@@ -799,7 +900,6 @@ def main():
     if args.add:
         mutant_table.write_removed(removed, args.removed)
     print(f"Wrote {len(added)} new rows to {args.table}, {len(rows) + len(added)} in all")
-    return 0
 
 
 if __name__ == "__main__":
