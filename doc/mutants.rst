@@ -228,9 +228,9 @@ The stateful stage has a table of its own, ``dv/salu/mutants.tsv``, drawn by the
      - 8
    * - Array
      - ``rtl/salu/tcms_salu_array.sv``
-     - ``salu_random_dense_small_1``
-     - 0
-     - 0
+     - ``salu_smoke_small``, ``salu_reset_hold_small`` for reset values
+     - 4
+     - 4
    * - Access
      - ``rtl/salu/tcms_salu_access.sv``
      - ``salu_bubbles_small``
@@ -243,8 +243,16 @@ The stateful stage has a table of its own, ``dv/salu/mutants.tsv``, drawn by the
      - 7
    * - Top
      - ``rtl/salu/tcms_salu_top.sv``
-     - ``salu_random_dense_small_1``
-     - 0
-     - 0
+     - ``salu_smoke_small``, ``salu_reset_hold_small`` for reset values
+     - 4
+     - 4
 
-The outcomes were recorded by ``run_mutants.py --record`` on the table as it stands: all 30 rows are killed, none survived and none is waived. The array and the top have no row in this draw.
+The first draw put no row in the array or the top, so a later draw added eight rows (s31 to s38), four from each file:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw_mutants.py --block salu --units salu_array,salu_top --rows 8
+
+With ``--units``, the script shuffles the lines of the named units alone, with the same random source, and shares the rows evenly by unit and by class. A unit whose lines of one class take too few operators gets the rest from its other class, and the script prints that. No data line of either file takes an operator, because each is a plain copy to an output port, so all eight rows are control. A row of this draw names the cheapest top test, ``salu_smoke_small``, or ``salu_reset_hold_small`` where the line is a reset value, because that test checks the ports and enables while reset is held.
+
+The outcomes were recorded by ``run_mutants.py --record`` on the table as it stands: all 38 rows are killed, none survived and none is waived. The build check runs slang with its ``bad-procedural-force`` error turned off, because the counter-wrap test presets single elements of the register unit's counter array with ``force``, which the simulator takes.
