@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Measure line, branch and cover point coverage of the RTL in Verilator.
 
-Runs the selected tests of the test list with coverage on, one build per
-testbench configuration, merges their data, applies the waivers and checks
-the totals against the limits. The tool commands come from the environment
-(TCMS_COV_BUILD and its kin), which the Makefile fills from the tool include.
+Runs the selected tests of the test lists with coverage on, one build per
+testbench configuration, merges the data of each part of the design (the
+sketch and the stateful stage) on its own, applies that part's waivers and
+checks its totals against the limits. The tool commands come from the
+environment (TCMS_COV_BUILD and its kin), which the Makefile fills from the
+tool include.
 """
 
 import argparse
@@ -28,9 +30,6 @@ BUILD_TIMEOUT_S = 3600
 # Coverage runs are slower than the simulator's and share the machine with the other checks of
 # make ci, so each gets three times the wall-clock limit of its test-list line.
 RUN_TIMEOUT_SCALE = 3
-COVER_FILE = "dv/cover/tcms_cover_points.sv"
-# The cover points include the register map of the top-level testbench
-COVER_INCLUDE = "+incdir+dv/top"
 COVER_NAME = re.compile(r"^\s*(\w+_C)\s*:", re.MULTILINE)
 
 # Shorter runs of the long tests, by list name or by +test= value. A plusarg
@@ -38,6 +37,10 @@ COVER_NAME = re.compile(r"^\s*(\w+_C)\s*:", re.MULTILINE)
 SHORTER_RUNS = {
     "throughput_uniform": ["+updates=40000"],
     "throughput_zipf": ["+updates=40000"],
+    "salu_target_throughput_zipf": ["+target_requests=20000"],
+    "salu_target_throughput_mixed": ["+target_requests=20000"],
+    "salu_target_one_entry": ["+target_requests=20000"],
+    "salu_target_reads_writes": ["+target_requests=20000"],
 }
 
 # Tests that coverage runs. With coverage on, every test of the large and
@@ -58,6 +61,53 @@ COVERAGE_TESTS = (
     "top_rst_clear_restart",
 )
 STRESS_SEED = re.compile(r"^top_stress_(large|small)_[2-9]$")
+
+# Tests of the stateful stage that coverage runs, chosen in the same way from a run of every
+# test of its list. The small build's top-level tests reach every point that the large
+# build's reach, so only the small build's top-level testbench is built.
+SALU_COVERAGE_TESTS = (
+    "salu_random_full_small_1", "salu_alu_large",
+    "salu_rtl_review_apply_clear_small", "salu_reset_traffic_small_1",
+    "salu_rtl_review_reset_states_small", "salu_random_test_en_small",
+    "salu_rtl_review_cpu_edges_small", "salu_closure_whole_fill_small",
+)
+
+
+class Part:
+    """A part of the design, measured and limited on its own."""
+
+    def __init__(self, name, title, builds, test_list, tests, cover_files, cover_include,
+                 counted, subdir, build_template, stress=None):
+        self.name = name
+        self.title = title
+        self.builds = builds
+        self.test_list = test_list
+        self.tests = tests
+        self.cover_files = cover_files
+        self.cover_include = cover_include
+        self.counted = counted
+        self.subdir = subdir
+        self.build_template = build_template
+        self.stress = stress
+        self.waivers = None
+        self.core = 0.0
+
+
+# The sketch counts the shared wrappers, the stage only its own files. The
+# sketch's cover points include the register map of its top-level testbench.
+PARTS = (
+    Part("sketch", "Sketch", ("large", "small", "formal"), "dv/tests.list", COVERAGE_TESTS,
+         ("dv/cover/tcms_cover_points.sv",), "+incdir+dv/top",
+         lambda path: not path.startswith("rtl/salu/"), "", "TCMS_COV_BUILD", STRESS_SEED),
+    Part("stage", "Stateful stage", ("salu_large", "salu_small", "salu_formal"),
+         "dv/salu/tests.list", SALU_COVERAGE_TESTS,
+         ("dv/salu/cover/tcms_salu_cover_points.sv", "dv/salu/cover/tcms_salu_ram_cover_points.sv"),
+         "", lambda path: path.startswith("rtl/salu/"), "salu", "TCMS_COV_SALU_BUILD"),
+)
+
+
+def part_of(build):
+    return next(p for p in PARTS if build in p.builds)
 
 
 class Group:
@@ -108,23 +158,29 @@ def fields_of(group, **more):
     params = " ".join(run_tests.fill_str(template("TCMS_COV_PARAM"), name=n, value=v)
                       for n, v in group.params)
     c_files = " ".join(run_tests.fill_str(template("TCMS_COV_C"), file=f) for f in group.c_files)
+    part = part_of(group.build)
+    cover = " ".join([part.cover_include] + list(part.cover_files)).strip()
     fields = dict(design=f"rtl/tcms_{group.build}.f", models="rtl/sim_models.f",
                   tb=group.tb_list, top=group.top, params=params, c=c_files,
-                  cover=f"{COVER_INCLUDE} {COVER_FILE}", dir=group.dir)
+                  cover=cover, dir=group.dir)
     fields.update(more)
     return fields
 
 
 CORE_TIME = [0.0]
+CORE_LOCK = threading.Lock()
 
 
-def run_logged(cmd, log_path, timeout):
+def run_logged(cmd, log_path, timeout, part=None):
     """Run one command into its log; return its exit code, wall time and core time."""
     usage = [0.0]
     with open(log_path, "w", encoding="utf-8") as log:
         start = time.monotonic()
         code = run_tests.run_command(cmd, log, start + timeout, usage)
-    CORE_TIME[0] += usage[0]
+    with CORE_LOCK:
+        CORE_TIME[0] += usage[0]
+        if part:
+            part.core += usage[0]
     return code, time.monotonic() - start, usage[0]
 
 
@@ -145,7 +201,7 @@ class Runner:
 
     def build(self, group):
         os.makedirs(group.dir, exist_ok=True)
-        cmd = run_tests.fill(template("TCMS_COV_BUILD"), **fields_of(group))
+        cmd = run_tests.fill(template(part_of(group.build).build_template), **fields_of(group))
         log_path = os.path.join(group.dir, "build.log")
         with self.lock:
             self.builds_waiting += 1
@@ -154,7 +210,7 @@ class Runner:
             self.builds_waiting -= 1
         try:
             self.say(f"BUILD      {os.path.basename(group.dir)} started")
-            code, seconds, core = run_logged(cmd, log_path, BUILD_TIMEOUT_S)
+            code, seconds, core = run_logged(cmd, log_path, BUILD_TIMEOUT_S, part_of(group.build))
         finally:
             self.slots.give(handle)
         group.ok = code == 0
@@ -196,7 +252,8 @@ class Runner:
         cmd = run_tests.fill(template("TCMS_COV_RUN"),
                              **fields_of(group, seed=str(test.seed), data=data,
                                          plusargs=" ".join(shorter_plusargs(test))))
-        code, seconds, core = run_logged(cmd, log_path, RUN_TIMEOUT_SCALE * test.timeout)
+        code, seconds, core = run_logged(cmd, log_path, RUN_TIMEOUT_SCALE * test.timeout,
+                                         part_of(test.build))
         passed, reason = run_tests.judge(log_path, code)
         if passed and not os.path.exists(data):
             passed, reason = False, "no coverage data written"
@@ -217,9 +274,10 @@ class Runner:
 
 
 def left_out_reason(test):
-    if test.name in COVERAGE_TESTS:
+    part = part_of(test.build)
+    if test.name in part.tests:
         return None
-    if STRESS_SEED.match(test.name):
+    if part.stress and part.stress.match(test.name):
         return "a further seed of the stress test, whose first seed reached no point that the tests of coverage miss"
     return "every point that it reached is reached by the tests that coverage runs"
 
@@ -228,9 +286,10 @@ def select_tests(args):
     """Return the tests to run, the tests left out with their reasons, and list errors."""
     tests, errors = run_tests.read_list(args.lists)
     names = {t.name for t in tests}
-    if "dv/tests.list" in args.lists:
-        errors += [f"{name} of COVERAGE_TESTS is not in the test list"
-                   for name in COVERAGE_TESTS if name not in names]
+    for part in PARTS:
+        if part.test_list in args.lists:
+            errors += [f"{name}, a coverage test of the {part.title.lower()}, is not in "
+                       f"{part.test_list}" for name in part.tests if name not in names]
     tops = set(args.tops.split())
     builds = set(args.builds.split())
     verilator_left = set(args.verilator_left.split())
@@ -303,13 +362,14 @@ def read_waivers(path):
     return waivers, errors
 
 
-def design_files(builds):
+def design_files(part, builds):
     files = []
     for build in builds:
         with open(f"rtl/tcms_{build}.f", encoding="utf-8") as handle:
             for line in handle:
                 name = line.split("//", 1)[0].strip()
-                if name.endswith(".sv") and name.startswith("rtl/") and name not in files:
+                if name.endswith(".sv") and name.startswith("rtl/") and part.counted(name) \
+                        and name not in files:
                     files.append(name)
     return files
 
@@ -324,10 +384,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(args, points, tests_by_cover):
+def report(args, part, points, tests_by_cover):
     failures = []
-    rtl = design_files(args.builds.split())
-    waivers, waiver_errors = read_waivers(args.waivers)
+    rtl = design_files(part, [b for b in args.builds.split() if b in part.builds])
+    waivers, waiver_errors = read_waivers(part.waivers)
     failures += waiver_errors
     source_lines = {}
 
@@ -380,12 +440,15 @@ def report(args, points, tests_by_cover):
                   f"{waiver['file']}:{waiver['line']}, check {waiver['where']}")
 
     print()
+    print(f"{part.title} coverage")
     print(f"{'Design file':32s} {'Lines':>16s} {'Branches':>16s} {'Waived':>7s}")
     totals = {"line": [0, 0], "branch": [0, 0], "waived": 0}
     for path in rtl:
         counts = tally[path]
         if counts["line"][1] + counts["branch"][1] + counts["waived"] == 0:
-            if has_procedural_code(path):
+            # Verilator places no points in the functions of a package, so a package is
+            # shown without figures, also where it holds functions
+            if has_procedural_code(path) and "_pkg" not in path:
                 failures.append(f"{path}: no coverage data, no selected test elaborates it")
                 print(f"{path:32s} {'not measured':>16s}")
             elif "_pkg" not in path:
@@ -401,22 +464,26 @@ def report(args, points, tests_by_cover):
         print(f"{path:32s} {cells[0]:>16s} {cells[1]:>16s} {counts['waived']:7d}")
     line_pct = percent(*totals["line"])
     branch_pct = percent(*totals["branch"])
-    print(f"{'RTL total':32s} {totals['line'][0]:5d}/{totals['line'][1]:<5d}{line_pct:5.1f}% "
+    print(f"{'Total':32s} {totals['line'][0]:5d}/{totals['line'][1]:<5d}{line_pct:5.1f}% "
           f"{totals['branch'][0]:5d}/{totals['branch'][1]:<5d}{branch_pct:5.1f}% "
           f"{totals['waived']:7d}")
     if line_pct < LINE_LIMIT:
-        failures.append(f"RTL line coverage {line_pct:.1f}% is below {LINE_LIMIT:.0f}%")
+        failures.append(f"{part.title} line coverage {line_pct:.1f}% is below {LINE_LIMIT:.0f}%")
     if branch_pct < BRANCH_LIMIT:
-        failures.append(f"RTL branch coverage {branch_pct:.1f}% is below {BRANCH_LIMIT:.0f}%")
+        failures.append(f"{part.title} branch coverage {branch_pct:.1f}% is below "
+                        f"{BRANCH_LIMIT:.0f}%")
+    print(f"{len(waivers)} waivers in {part.waivers}")
 
-    holes_path = os.path.join(args.build_dir, "holes.txt")
+    holes_path = os.path.join(part_dir(args, part), "holes.txt")
     with open(holes_path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(holes) + ("\n" if holes else ""))
     print(f"{len(holes)} points not reached, listed in {holes_path}")
 
     # Test plan cover points
-    with open(COVER_FILE, encoding="utf-8") as handle:
-        planned = COVER_NAME.findall(handle.read())
+    planned = []
+    for path in part.cover_files:
+        with open(path, encoding="utf-8") as handle:
+            planned += [(path, name) for name in COVER_NAME.findall(handle.read())]
     user = {}
     for (path, _, _, kind, comment), (count, _) in points.items():
         if kind == "user":
@@ -424,8 +491,8 @@ def report(args, points, tests_by_cover):
             user[(path, name)] = user.get((path, name), 0) + count
     print()
     print(f"{'Cover point':32s} {'Hits':>10s}  Tests")
-    for name in planned:
-        count = user.get((COVER_FILE, name))
+    for path, name in planned:
+        count = user.get((path, name))
         if count is None:
             failures.append(f"cover point {name} was not measured")
             print(f"{name:32s} {'absent':>10s}")
@@ -435,13 +502,67 @@ def report(args, points, tests_by_cover):
         print(f"{name:32s} {count:10d}  {shown}")
         if count == 0:
             failures.append(f"cover point {name} was not hit")
-    design_covers = sorted((p, n, c) for (p, n), c in user.items() if p != COVER_FILE)
+    print(f"{sum(1 for p, n in planned if user.get((p, n)))} of {len(planned)} cover points hit")
+    design_covers = sorted((p, n, c) for (p, n), c in user.items()
+                           if p not in part.cover_files and part.counted(p))
     if design_covers:
         print()
         print("Design cover points (informative)")
         for path, name, count in design_covers:
             print(f"  {path}:{name:28s} {count:10d}")
     return failures
+
+
+def part_dir(args, part):
+    return os.path.join(args.build_dir, part.subdir) if part.subdir else args.build_dir
+
+
+def measure(args, part, results, tests):
+    """Merge, annotate and report one part; return its failures."""
+    failures = []
+    directory = part_dir(args, part)
+    os.makedirs(directory, exist_ok=True)
+    merged = os.path.join(directory, "merged.dat")
+    if not tests:
+        return [f"no test of the {part.title.lower()} was selected"]
+    if not args.report_only:
+        data_files = [data for test, passed, _, data in results
+                      if passed and part_of(test.build) is part]
+        if os.path.exists(merged):
+            os.remove(merged)
+        if data_files:
+            cmd = run_tests.fill(template("TCMS_COV_MERGE"), out=merged,
+                                 inputs=" ".join(shlex.quote(d) for d in data_files))
+            code, _, _ = run_logged(cmd, os.path.join(directory, "merge.log"), BUILD_TIMEOUT_S,
+                                    part)
+            if code != 0:
+                failures.append(f"merging the coverage data of the {part.title.lower()} failed, "
+                                f"see {directory}/merge.log")
+    else:
+        data_files = [os.path.join(args.build_dir, "tests", t.name, "coverage.dat") for t in tests]
+        data_files = [d for d in data_files if os.path.exists(d)]
+        print(f"Coverage: reporting on {merged} of an earlier run")
+
+    if not os.path.exists(merged):
+        failures.append(f"there is no merged coverage data of the {part.title.lower()}")
+        return failures
+    points = read_points(merged)
+    tests_by_cover = {}
+    for data in data_files:
+        name = os.path.basename(os.path.dirname(data))
+        for (path, _, _, kind, comment), (count, _) in read_points(data).items():
+            if kind == "user" and path in part.cover_files and count:
+                tests_by_cover.setdefault(comment.split(".")[-1], set()).add(name)
+    annotate = os.path.join(directory, "annotated")
+    cmd = run_tests.fill(template("TCMS_COV_ANNOTATE"), dir=annotate, data=merged)
+    code, _, _ = run_logged(cmd, os.path.join(directory, "annotate.log"), BUILD_TIMEOUT_S, part)
+    if code != 0:
+        failures.append(f"annotating the sources failed, see {directory}/annotate.log")
+    else:
+        print(f"Annotated sources in {annotate}")
+    if not points:
+        return failures + [f"{merged} holds no coverage points"]
+    return failures + report(args, part, points, tests_by_cover)
 
 
 def main():
@@ -461,12 +582,17 @@ def main():
     parser.add_argument("--verilator-left", default="",
                         help="builds whose Verilator test runs make test left to this run; every "
                              "such test must then be selected")
-    parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
+    parser.add_argument("--waivers", default="dv/coverage_waivers.txt",
+                        help="waivers of the sketch")
+    parser.add_argument("--salu-waivers", default="dv/salu/coverage_waivers.txt",
+                        help="waivers of the stateful stage")
     parser.add_argument("--report-only", action="store_true",
                         help="report on the data of an earlier run without running tests")
     args = parser.parse_args()
     args.lists = args.lists or ["dv/tests.list"]
     args.build_dir = os.path.abspath(args.build_dir)
+    PARTS[0].waivers = args.waivers
+    PARTS[1].waivers = args.salu_waivers
     start = time.monotonic()
 
     tests, left, errors = select_tests(args)
@@ -475,8 +601,12 @@ def main():
     for test, reason in left:
         print(f"{'LEFT OUT':10s} {test.name:40s} runs in make test only: {reason}", flush=True)
     failures = list(errors)
-    merged = os.path.join(args.build_dir, "merged.dat")
+    builds = set(args.builds.split())
+    parts = [part for part in PARTS if builds & set(part.builds)]
+    if not parts:
+        failures.append(f"no part of the design has a build among '{args.builds}'")
 
+    results = []
     if not args.report_only:
         groups = {}
         for test in tests:
@@ -487,8 +617,6 @@ def main():
         build_jobs = args.build_jobs or max(1, args.jobs // 2)
         print(f"Coverage: {len(tests)} tests in {len(groups)} builds, {build_jobs} builds "
               f"and {args.jobs} tests at once", flush=True)
-        if not tests:
-            failures.append("no test was selected")
         runner = Runner(args)
         with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as build_pool:
             # Start the builds whose tests have the longest time limits first. The top-level
@@ -507,46 +635,15 @@ def main():
                 print(f"Known issue {test.name} failed ({reason}), so its data is not merged")
             else:
                 failures.append(f"test {test.name} failed ({reason}), so its data is not merged")
-        data_files = [data for _, passed, _, data in results if passed]
-        if os.path.exists(merged):
-            os.remove(merged)
-        if data_files:
-            cmd = run_tests.fill(template("TCMS_COV_MERGE"), out=merged,
-                                 inputs=" ".join(shlex.quote(d) for d in data_files))
-            code, _, _ = run_logged(cmd, os.path.join(args.build_dir, "merge.log"), BUILD_TIMEOUT_S)
-            if code != 0:
-                failures.append(f"merging the coverage data failed, see {args.build_dir}/merge.log")
-    else:
-        data_files = [os.path.join(args.build_dir, "tests", t.name, "coverage.dat") for t in tests]
-        data_files = [d for d in data_files if os.path.exists(d)]
-        print(f"Coverage: reporting on {merged} of an earlier run")
 
-    if not os.path.exists(merged):
-        failures.append("there is no merged coverage data")
-        points, tests_by_cover = {}, {}
-    else:
-        points = read_points(merged)
-        tests_by_cover = {}
-        for data in data_files:
-            name = os.path.basename(os.path.dirname(data))
-            for (path, _, _, kind, comment), (count, _) in read_points(data).items():
-                if kind == "user" and path == COVER_FILE and count:
-                    tests_by_cover.setdefault(comment.split(".")[-1], set()).add(name)
-        annotate = os.path.join(args.build_dir, "annotated")
-        cmd = run_tests.fill(template("TCMS_COV_ANNOTATE"), dir=annotate, data=merged)
-        code, _, _ = run_logged(cmd, os.path.join(args.build_dir, "annotate.log"), BUILD_TIMEOUT_S)
-        if code != 0:
-            failures.append(f"annotating the sources failed, see {args.build_dir}/annotate.log")
-        else:
-            print(f"Annotated sources in {annotate}")
-
-    if points:
-        failures += report(args, points, tests_by_cover)
-    elif os.path.exists(merged):
-        failures.append(f"{merged} holds no coverage points")
+    for part in parts:
+        part_tests = [t for t in tests if part_of(t.build) is part]
+        failures += measure(args, part, results, part_tests)
     print()
     for failure in failures:
         print(f"COVERAGE FAIL: {failure}")
+    for part in parts:
+        print(f"{part.title} core time of its builds and runs: {part.core:.0f} s")
     print(f"Coverage wall time: {time.monotonic() - start:.0f} s, core time of its tool runs "
           f"{CORE_TIME[0]:.0f} s")
     if failures:
