@@ -62,6 +62,10 @@ EQUIV ?= eqcheck
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_OPT = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 COV_BUILD = $(VSIM_TEST_BUILD) --coverage-line --coverage-user $(COV_OPT) {cover}
+# The stateful stage's testbenches keep the levels of the Verilator test runs. On its small
+# build's top testbench the levels above took 584 s of core time to build and 0.8 s to run
+# salu_random_full_small_1, these 149 s and 4.5 s, and the stage's tests are all short.
+COV_SALU_BUILD = $(VSIM_TEST_BUILD) --coverage-line --coverage-user {cover}
 COV_PARAM = $(VSIM_TEST_PARAM)
 COV_C = $(VSIM_TEST_C)
 COV_RUN = $(VSIM_TEST_RUN) +verilator+coverage+file+{data}
