@@ -119,6 +119,86 @@ The netlist run does not check:
 * the counter wrap, whose preset needs the counter register;
 * timing, because the cell models run without delays.
 
+Cover points
+============
+
+The cover points are SVA ``cover property`` statements in ``dv/salu/cover/``, which only ``make coverage`` compiles. Module ``tcms_salu_cover_points`` is bound to ``tcms_salu_top`` and sees only its ports. It decodes the APB transfers and keeps shadows of ``STAGE_REGION``, the region of every program as its ``APPLY`` was accepted, ``CPU_WAIT`` and ``FILL_COUNT``, from which it finds the word of each accepted request and whether it makes an access. Module ``tcms_salu_ram_cover_points`` is bound to the RAM wrapper ``tcms_ram_1r1w``, which the interface names as the observation point of the memory reads and writes. Neither module reads a signal inside the design. ``make coverage`` fails when a cover point is never hit.
+
+A distance in the table is the difference of the acceptance cycles of two requests, which is also the difference of the cycles in which they enter the pipeline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - Two requests that make an access on one word at distance 1, 2, 3 and 4
+     - ``salu_dependences``, ``salu_fields``, ``salu_random_*``
+     - ``DepDistance1_C``, ``DepDistance2_C``, ``DepDistance3_C``, ``DepDistance4_C``
+   * - A run of three requests on one word in consecutive cycles
+     - ``salu_fields``, ``salu_rtl_review_runs``, ``salu_random_*``
+     - ``RunOfThree_C``
+   * - Requests on entries of every width
+     - ``salu_widths``, ``salu_fields``, ``salu_random_*``
+     - ``Width1_C``, ``Width8_C``, ``Width16_C``, ``Width32_C``, ``Width64_C``
+   * - A request on the largest index of its region
+     - ``salu_errors``, ``salu_random_*``
+     - ``LargestIndex_C``
+   * - An error response
+     - ``salu_errors``, ``salu_random_*``
+     - ``ErrorResponse_C``
+   * - Every case of the predicate in a response that made an access
+     - ``salu_random_*``, ``salu_fields``
+     - ``PredCase0_C``, ``PredCase1_C``, ``PredCase2_C``, ``PredCase3_C``
+   * - READ and WRITE accepted
+     - ``salu_bubbles``, ``salu_dependences``, ``salu_random_*``
+     - ``ReadCommand_C``, ``WriteCommand_C``
+   * - READ_CLEAR and FILL accepted while requests are accepted in that cycle and the one before
+     - ``salu_bubbles``, ``salu_random_*``, ``salu_rtl_review_runs``
+     - ``ReadClearTraffic_C``, ``FillTraffic_C``
+   * - A fill of the whole array
+     - ``salu_rtl_review_cpu_edges``, ``salu_closure_whole_fill_small``
+     - ``FillWholeArray_C``
+   * - A CPU bubble with a request waiting (``req_ready_o`` low after the clear and outside an ``APPLY`` window)
+     - ``salu_bubbles``, ``salu_target_cpu_wait``, ``salu_random_*``
+     - ``CpuBubble_C``
+   * - A command accepted under traffic at ``CPU_WAIT`` 0, and at 128 or more
+     - ``salu_bubbles``, ``salu_rtl_review_cpu_edges``, ``salu_target_cpu_wait``, ``salu_random_*``
+     - ``CpuWaitZero_C``, ``CpuWaitLarge_C``
+   * - A refused command
+     - ``salu_refusals``, ``salu_clear_commands``
+     - ``CommandRefused_C``
+   * - A region-moving ``APPLY`` with a request waiting in all three cycles of its window
+     - ``salu_apply_traffic``, ``salu_random_*``
+     - ``RegionApplyWindow_C``
+   * - A conditions-only ``APPLY`` with requests accepted in its access cycle and the one before
+     - ``salu_apply_traffic``, ``salu_rtl_review_apply_bubble``
+     - ``ConditionsApplyTraffic_C``
+   * - A refused ``APPLY``, and an ``APPLY`` that disables an enabled program
+     - ``salu_refusals``, ``salu_errors``
+     - ``ApplyRefused_C``, ``ApplyDisable_C``
+   * - A counter cleared in the cycle after an acceptance
+     - ``salu_rtl_review_clear_races``, ``salu_random_*``
+     - ``CounterClearTraffic_C``
+   * - ``irq_o`` rising, and a W1C write to ``INT_STATUS`` while it is high
+     - ``salu_interrupts``, ``salu_errors``
+     - ``InterruptRaised_C``, ``InterruptCleared_C``
+   * - Reset asserted in the cycle after an acceptance
+     - ``salu_reset_traffic``, ``salu_rtl_review_reset_states``
+     - ``ResetMidTraffic_C``
+   * - An APB transfer completed in the first cycles after reset, before the clear ends
+     - ``salu_reset_traffic``, ``salu_clear_commands``
+     - ``ApbAfterReset_C``
+   * - At the RAM wrapper: a read and a write in one cycle, reads of two words in consecutive cycles, writes in consecutive cycles, the clear
+     - most top-level tests
+     - ``RamReadAndWrite_C``, ``RamReadsBackToBack_C``, ``RamWritesBackToBack_C``, ``RamClear_C``
+
+Coverage closure
+================
+
+``salu_closure_whole_fill_small`` fills the whole array at ``CPU_WAIT`` 0 under full load with ``test_en_i`` high, then runs single-word READ, READ_CLEAR and WRITE commands under traffic. It is the second test that reaches ``FillWholeArray_C``, and the second that reaches the hold arm of the configuration registers, which only a free-running gated clock can reach.
+
 Not tested
 ==========
 
@@ -126,4 +206,4 @@ Not tested
 * Counting a counter up to its wrap. ``salu_counter_wrap`` presets the counter register through the testbench, because 2\ :sup:`32` events cannot be simulated.
 * APB transfers with wait states, which the stage never inserts.
 * Unknown values beyond the random two-state start in ``make test``. The netlist run below starts from unknown values, and the RTL review ran its tests and twelve others in four states once, outside ``make test``.
-* Line, branch and cover-point coverage and the formal proofs of the stage come with its sign-off.
+* The formal proofs of the stage come with its sign-off.
