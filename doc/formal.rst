@@ -8,7 +8,7 @@ The formal front end takes only clocked assertions of one expression, so the har
 Running the proofs
 ------------------
 
-You run the proofs with ``make formal``, which the top-level Makefile provides by including ``formal/formal.mk``. The target runs the tasks of ``formal/tcms_core.sby`` that are listed in ``FORMAL_TASKS``, three at a time (``FORMAL_JOBS``), and writes one work folder per task to ``build/formal/tcms_core_<task>``. It prints one line per task and a count, and it fails if any task fails, is undecided, times out or leaves no status. Every task stops at its own timeout (1,800 s), and the whole run at ``FORMAL_LIMIT`` (3,600 s). You select tasks with ``FORMAL_TASKS`` (for example ``make formal FORMAL_TASKS=order``).
+You run the proofs with ``make formal``, which the top-level Makefile provides by including ``formal/formal.mk``. The target runs the tasks of ``formal/tcms_core.sby`` that are listed in ``FORMAL_TASKS``, three at a time (``FORMAL_JOBS``), and writes one work folder per task to ``build/formal/tcms_core_<task>``. It then runs the stateful stage's proofs in the same way, which the stateful stage formal proofs document describes, and the closing count takes every task of both. It prints one line per task and a count, and it fails if any task fails, is undecided, times out or leaves no status. Every task of the core stops at its own timeout (1,800 s), and the whole run at ``FORMAL_LIMIT`` (10,800 s divided by ``FORMAL_JOBS``). You select tasks with ``FORMAL_TASKS`` (for example ``make formal FORMAL_TASKS=order``).
 
 ``make ci`` starts ``make formal`` first, beside coverage, mutants, the tests and the other checks. They share ``JOBS`` job slots, and the proofs hold ``FORMAL_JOBS`` of them until they end. Every task counts as one check in the closing ``N passed, N failed`` line, and the log is left in ``build/ci/formal.log``.
 
