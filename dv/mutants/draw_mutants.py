@@ -791,20 +791,7 @@ def main():
                 redrawn += 1
                 print(f"Redrawn {klass} {key}: no operator applies to {line.text.strip()!r}")
                 continue
-            operator, new_text = fault
-            added.append({
-                "id": f"{block['prefix']}{number:02d}",
-                "unit": unit,
-                "file": rel,
-                "line": str(line.number),
-                "class": klass,
-                "operator": operator,
-                "old": line.text.strip(),
-                "new": new_text.strip(),
-                "test": mutant_table.unit_test(unit),
-                "outcome": "not run",
-                "note": "",
-            })
+            added.append(new_row(block, number, unit, rel, line, klass, fault))
             number += 1
             need -= 1
             taken.add((rel, line.text.strip()))
