@@ -202,8 +202,8 @@ Coverage closure
 Not tested
 ==========
 
-* The formal build runs only the datapath testbench (``salu_alu_formal``), not the top-level tests.
+* The formal build runs only the datapath testbench (``salu_alu_formal``) and the proofs, not the top-level tests.
 * Counting a counter up to its wrap. ``salu_counter_wrap`` presets the counter register through the testbench, because 2\ :sup:`32` events cannot be simulated.
 * APB transfers with wait states, which the stage never inserts.
-* Unknown values beyond the random two-state start in ``make test``. The netlist run below starts from unknown values, and the RTL review ran its tests and twelve others in four states once, outside ``make test``.
-* The formal proofs of the stage come with its sign-off.
+* Unknown values beyond the random two-state start in ``make test``. The netlist run above starts from unknown values, and the RTL review ran its tests and twelve others in four states once, outside ``make test``.
+* Dependences at distances 2 to 4 and write combining in a proof. The order proof reaches depth 19, so these are checked in simulation only (stateful stage formal proofs, "What is not proved").
