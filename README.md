@@ -2,7 +2,7 @@
 
 Titania-CMS is a flow-telemetry sketch for the egress side of a data-center switch port. It counts packets or bytes per 128-bit flow key in a count-min sketch with conservative update, reports heavy hitters once per epoch, and swaps between two copies of its counters without stopping the traffic, so the finished epoch can be written to memory and cleared while the next one counts. It is written in SystemVerilog for one 400 MHz clock and targets ASAP7.
 
-The repository also holds the first companion block, a stateful register-array stage for a match-action pipeline, described in its own section below. It is usable alone and shares only the generic wrappers with the sketch.
+The repository also holds the first companion block, a stateful register-array stage for a match-action pipeline, released at version 1.0 and described in its own section below. It is usable alone and shares only the generic wrappers with the sketch.
 
 The sketch is at version 1.1. It adds a scan test enable (`test_en_i`) and a layout of every unit to version 1.0. Every figure below was measured on version 1.1, and the measured results have the same values as on version 1.0. Each figure names the make target that measured it.
 
@@ -53,13 +53,13 @@ The behaviour at the ports and registers is specified in `doc/interface.rst`. Th
 | `make test` | Every test of the test lists (`TEST_LISTS`, by default `dv/tests.list` and `dv/salu/tests.list`) in the simulator, in parallel |
 | `make elab` | Synthesis lint of each build: no latch other than the clock-gate cell, no loop, undriven or multiply driven net |
 | `make coverage` | Line, branch and cover-point coverage in Verilator, of the tests named in the coverage document |
-| `make formal` | SymbiYosys proofs of the update core at the formal build's size |
+| `make formal` | SymbiYosys proofs of the update core and of the stateful stage at their formal builds' size |
 | `make mutants` | The mutant tables of deliberate test bugs (`MUTANT_TABLES`), for the units whose tests pass |
 | `make ci` | lint, test, elab, coverage, mutants and formal on job slots shared between them, one per core, closing with one `N passed, N failed` line |
 | `make synth` | Synthesis of the full large build for ASAP7 at 2.5 ns, slow corner |
 | `make synth-salu` | Synthesis of the stateful stage's large build for ASAP7 at 2.5 ns, slow corner |
-| `make pnr` | Layout and equivalence of the large build's units, and the gate-level simulation (`make gatesim`) |
-| `make gatesim` | Synthesis of the small build and its netlist run from unknown state: one top-level test and a reset check |
+| `make pnr` | Layout and equivalence of the large build's units and of the whole stateful stage, and the gate-level simulation (`make gatesim`) |
+| `make gatesim` | Synthesis of the small builds of the sketch and of the stateful stage, and their netlist runs from unknown state: top-level tests and a reset check of each |
 | `make formal-deep` | The deeper proofs that take too long for `make ci` |
 | `make model` | The Murphi models of the pipeline and the epoch handshake (runs for about 15 minutes) |
 
@@ -146,7 +146,7 @@ One transaction-level reference model (`dv/model`), written from the specificati
 
 ## Stateful stage
 
-The stateful stage is one stage of a switch's match-action pipeline. It holds an array of 64-bit words in register-file tiles and runs one of eight programmable register actions on one entry of that array for every request: it reads the entry, evaluates two conditions, updates the entry through four predicated ALUs, writes it back and returns a 32-bit result and a predicate, all at one fixed latency of 6 cycles and at one request per clock. Typical uses are per-flow counters and timestamps, Bloom filters, sequence-number checks, flowlet gaps and token state. Its top is `tcms_salu_top`, its ports and registers are specified in `doc/salu/interface.rst` and its design is described in `doc/salu/design.rst`. It has not been signed off yet: its line and branch coverage, formal proofs and layout are still to come, so it is not part of a release.
+The stateful stage is one stage of a switch's match-action pipeline. It holds an array of 64-bit words in register-file tiles and runs one of eight programmable register actions on one entry of that array for every request: it reads the entry, evaluates two conditions, updates the entry through four predicated ALUs, writes it back and returns a 32-bit result and a predicate, all at one fixed latency of 6 cycles and at one request per clock. Typical uses are per-flow counters and timestamps, Bloom filters, sequence-number checks, flowlet gaps and token state. Its top is `tcms_salu_top`, its ports and registers are specified in `doc/salu/interface.rst` and its design is described in `doc/salu/design.rst`. It is released at version 1.0. Its measured results, sign-off checks and layout are below, and its open points are in the known issues.
 
 ```
  req_* ─► input reg ─► decode (D) ─► hazard (R) ─► array tiles ─► execute (M, X, W, H) ─► rsp_*
@@ -166,6 +166,7 @@ The stateful stage is one stage of a switch's match-action pipeline. It holds an
 - CPU read, write, read-and-clear and fill through the pipeline in free cycles, with one bubble after `CPU_WAIT` cycles.
 - Low power: only the addressed tile is enabled, no read for a forwarded field, one write for a run of requests on one word, none for an unchanged word, and 11 clock gates with their own enables on every gated register.
 - APB4 registers with counters of requests, memory reads and writes, errors and bubbles, an interrupt and a C header in `sw/tcms_salu_regs.h`.
+- A clear of the array after reset, started on the first edge after the release, so a stage held in reset with its clock running makes no SRAM, register or clock-gate enable.
 
 Each figure is printed by the test named, which fails when its requirement is missed. The tests run under `make test`.
 
@@ -176,33 +177,46 @@ Each figure is printed by the test named, which fails when its requirement is mi
 | Latency of every request | exactly L, at most 8 | 6 for all 1,000,000 responses | `salu_target_throughput_zipf`, `salu_target_one_entry` |
 | CPU access under full load, `CPU_WAIT` of 0, 1, 16 and 255 | one bubble, done within `CPU_WAIT` + 10 cycles | one bubble each, done in `CPU_WAIT` + 7 cycles | `salu_target_cpu_wait` |
 | RAM reads and writes, 1,000,000 requests on one entry | one read and one write | one read and one write | `salu_target_one_entry` |
-| RAM reads and writes on the random workload | equal to the specification's rules | equal, by the counters and by the wrapper's enables (987,281 reads and 225,743 writes on the Zipf run) | `salu_target_throughput_zipf`, `salu_target_reads_writes` |
+| RAM reads and writes on the random workload | equal to the specification's rules | equal, by the counters and by the wrapper's enables (987,281 reads and 225,744 writes on the Zipf run) | `salu_target_throughput_zipf`, `salu_target_reads_writes` |
 | RAM, register and clock-gate enables after 16 idle cycles | none | none | `salu_target_idle` |
 
-Synthesis of the large stage by `make synth-salu` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout):
+Synthesis of the large stage by `make synth-salu` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout), on version 1.0:
 
 | Figure | Value |
 |---|---|
-| Cells | 31,292 |
+| Cells | 30,947 |
 | Register-file tiles | 128 |
-| Flip-flops | 3,623 |
+| Flip-flops | 3,624 |
 | Clock gates | 11 |
-| Area | 39,446 um², 35,224 of them in the tiles |
-| Setup timing at 2.5 ns | met, worst slack 895 ps (APB read data), with a period of 1,086 ps by the synthesis estimate of wires, clock tree and port buffers. The X-stage loop from the X record into W has about 1,300 ps of slack |
+| Area | 39,403 um², 35,224 of them in the tiles |
+| Setup timing at 2.5 ns | met, worst slack 1,010 ps (APB read data), with a period of 1,071 ps by the synthesis estimate of wires, clock tree and port buffers. The X-stage loop from the X record into W has about 1,335 ps of slack |
 
-The stage has one transaction-level reference model (`dv/salu/model`), written from its specification without reading the RTL. The top-level testbench (`dv/salu/top`) drives requests at full rate and with random gaps, checks every response at exactly 6 cycles and `req_ready_o` in every cycle against the model, runs an APB master with CPU commands, fills and `APPLY`s under traffic, resets in mid-traffic with an access in the first cycle after reset, starts from a random register state with assertions on, and compares the whole array and the counters with the model at the end of every test. The execute unit's datapath has its own testbench that sweeps every opcode, compare and width with corner operands. The review findings of the stage's plan each have a required test (`doc/salu/design_review.rst`), and an RTL review added directed tests of its own. The test plan is `doc/salu/test_plan.rst`.
+`make pnr` lays out the large stage whole after the sketch's units, from its own file list and the same configuration and constraints (2.5 ns, WC and BC corners, a minimum and a maximum delay on every port but the clock, which the summary checks). Its 128 tiles are placed as macros in eight column pairs nine tiles high, by the tile rule of the bank, on a die of 370 um square (30% utilization). The first run left over 100 router violations at each unmirrored tile whose pin had an M4 grid line 21 nm inside its edge, so the rule now also keeps grid lines clear of the last 6 nm of the pin. The second run gave the row below, in 460 s on four cores (`make pnr-unit PNR_UNIT=tcms_salu_top PNR_CORES=4`). Its cells include 589 clock buffers and 2,026 hold buffers that the router added. Each tile write mask meets setup with 880 ps at WC and 1,693 ps at BC. Slack is the worst value in ps, and no corner has a negative total.
+
+| Unit | Cells (clock gates) | Area um² | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Power WC / BC mW | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `tcms_salu_top` (whole, 128 tiles) | 40,917 (11) | 41,053 | all 49,152 | 0 | 533 | 56 | 902 | 25 | 296 / 298 | proved |
+
+The worst setup path at WC runs from `paddr_i` to `prdata_o` through both 500 ps port delays, and the worst path between registers has 761 ps (the tile read data into the X stage). Power uses the flow's default switching activity, of which the tiles take most.
+
+The stage has one transaction-level reference model (`dv/salu/model`), written from its specification without reading the RTL. The top-level testbench (`dv/salu/top`) drives requests at full rate and with random gaps, checks every response at exactly 6 cycles and `req_ready_o` in every cycle against the model, runs an APB master with CPU commands, fills and `APPLY`s under traffic, resets in mid-traffic and with the clock running through a long reset, with an access in the first cycle after reset, starts from a random register state with assertions on, and compares the whole array and the counters with the model at the end of every test. The concurrent versions of the stage's proofs are bound to it in every test. The execute unit's datapath has its own testbench that sweeps every opcode, compare and width with corner operands. The review findings of the stage's plan each have a required test or proof (`doc/salu/design_review.rst`), and an RTL review added directed tests of its own. The test plan is `doc/salu/test_plan.rst` and the proofs are described in `doc/salu/formal.rst`.
 
 | Check | Result | Command |
 |---|---|---|
-| Tests in `dv/salu/tests.list` | 78 listed, all required, all passing, two of them also in Verilator | `make test` |
-| Mutants (30 deliberate one-line faults, `dv/salu/mutants.tsv`, `doc/mutants.rst`) | 30 killed | `make mutants` |
+| Tests in `dv/salu/tests.list` | 83 listed, all required, all passing in the runs of `.ci/run` below, the two marked for Verilator run there under coverage | `make test` |
+| Line coverage of `rtl/salu/` (Verilator blocks) | 94.4% (151 of 160). The nine lines not counted are the arms of one function of the registers that end in `return`, which `salu_registers` runs and checks but Verilator counts as never entered | `make coverage` |
+| Branch coverage of `rtl/salu/` | 100% (103 of 103), 3 waived points with reasons in `dv/salu/coverage_waivers.txt` | `make coverage` |
+| Test-plan cover points of the stage | all 38 hit | `make coverage` |
+| SymbiYosys proofs of the formal build (8 words, 2 programs): responses, CPU read data and `STATUS.BUSY` equal the sequential model (free input, depth 19), `CMD` refusals equal the model's (depth 15), ALU results stay within their width (depth 2), CPU operations complete within `CPU_WAIT` + L + 4 for `CPU_WAIT` of 0 to 3 and `req_ready_o` is low only in the stated cases (unbounded), no tile word is read in the cycle in which a write or the clear reaches it (unbounded), 12 cover points | all pass, 7 tasks, 516 s of core time on one job slot | `make formal` |
+| Mutants (38 deliberate one-line faults, `dv/salu/mutants.tsv`, `doc/mutants.rst`) | 38 killed | `make mutants` |
+| Gate-level run of the small stage's netlist from unknown state at zero delay (`salu_smoke_small`, `salu_registers_small`, `salu_random_full_small_2`, `salu_random_gaps_small_1`, `salu_bubbles_small`, `salu_reset_traffic_small_1`, and a check that every control output is known after reset, on the netlist and on the RTL) | all six tests pass, every control output known after reset on the netlist and on the RTL | `make gatesim` |
 | Lint and synthesis lint of the large, small and formal builds | clean | `make lint`, `make elab` |
 
 ## Continuous integration
 
-`.ci/run` installs the packages on a clean clone and runs `make ci`. Its job slots follow the cores that `nproc` reports, so `taskset` limits them as well. The tests, coverage and mutants share the slots, and the proofs hold up to three of them (one on a machine of two or three cores, which then runs the six proof tasks one after another). Lint and the synthesis lint run beside them. Work that another check already does is not repeated:
+`.ci/run` installs the packages on a clean clone and runs `make ci`. Its job slots follow the cores that `nproc` reports, so `taskset` limits them as well. The tests, coverage and mutants share the slots, and the proofs hold up to three of them (one on a machine of two or three cores, which then runs the 13 proof tasks one after another). Lint and the synthesis lint run beside them. Work that another check already does is not repeated:
 
-- coverage runs the 28 tests that the coverage document (`doc/coverage.rst`) names with its reasons, and builds each testbench configuration once, at the Verilator optimization levels that were chosen from measured build and run times (`tools/tools.mk`);
+- coverage runs the 28 tests of the sketch and the eight of the stateful stage that the coverage document (`doc/coverage.rst`) names with its reasons, and builds each testbench configuration once, at the Verilator optimization levels that were chosen from measured build and run times (`tools/tools.mk`);
 - the tests marked `sim=verilator` on the large and small builds run in Verilator under coverage only, and `make test` prints each of them as left to coverage;
 - the mutants start once the tests are done, take each named test's verdict on the unchanged design from that run, and run only the test named in their row;
 - each simulator test runs on one simulation thread and one build thread, to match the one slot that it holds.
@@ -219,22 +233,25 @@ The core time of each check (user and system time of the check and all its proce
 | coverage | about 17,300 s, 177 tests in 24 builds (12,935 s measured on 169 of them, and the eight further stress seeds estimated from their first seeds) | 2,584 s, 28 tests in 14 builds | `/usr/bin/time make coverage JOBS=3`, and before the core times that two runs of `make coverage JOBS=3` printed for every test but the further stress seeds, added up |
 | mutants | 778 s, with the named tests also run on the unchanged design and the simulator on one thread | 588 s, less the 190 s of those runs, whose verdicts `make ci` takes from the test run | `/usr/bin/time make mutants JOBS=2 MUTANT_BASELINE=FILE`, with FILE naming only `tcms_update_unit` (about 1 s), so the other seven named tests ran on the unchanged design |
 | formal | 869 s | 869 s, unchanged | `/usr/bin/time make formal FORMAL_JOBS=3` |
-| stateful stage's test and mutants | none | 697 s: 569 s for its 80 test runs (two of them Verilator runs with their builds) and 128 s for its 30 mutants. Its lint and synthesis lint are in the rows above | the runners' core time of `make test TEST_LIST=dv/salu/tests.list JOBS=5` and of the mutant runner on `dv/salu/mutants.tsv` |
-| Total | about 24,000 s (400 minutes) | 8,246 s (137 minutes), with the stage's 697 s | |
+| stateful stage's test and mutants | none | about 580 s: 448 to 454 s for its 85 test runs with the concurrent copies of its proofs bound (two of them Verilator runs with their builds, which `make ci` leaves to coverage) and 122 s for its 38 mutants with the runs of their named tests. Its lint and synthesis lint are in the rows above | the runners' core time of `make test TEST_LIST=dv/salu/tests.list JOBS=3` and of `make mutants MUTANT_TABLES=dv/salu/mutants.tsv JOBS=2` |
+| stateful stage's coverage | none | 204 to 256 s for its eight tests with their builds, merge and annotation (236 s in a run of `make ci JOBS=4`) | the core time that `make coverage` prints for the stage |
+| stateful stage's proofs | none | 516 s for its seven tasks | `make formal FORMAL_TASKS= FORMAL_JOBS=1`, which runs the stage's tasks alone |
+| Total | about 24,000 s (400 minutes) | about 8,900 s (148 minutes), with the stage's 1,330 s | |
 
-Full runs of `.ci/run` on clean clones with an empty HOME measured the wall times below on this 8-core machine. The 6-core and 2-core runs ran at the same time on disjoint cores. The 2-core run ran on the code before its last fix: its coverage check failed because the coverage waivers still named their lines from before the test-enable ports. The waivers were then moved onto their anchor text again, and the coverage data of that run passes the check with them (`make coverage REPORT_ONLY=1`). The 8-core and 6-core runs ran on the code with the fix, and the README and the documents are all that changed after them.
+Full runs of `.ci/run` on clean clones with an empty HOME, on the code of this version, measured the wall times below on this 8-core machine (the whole script under `/usr/bin/time`, package installation included). The 6-core and 2-core runs started at the same time on disjoint cores, and the 2-core run went on alone after the 6-core run ended. Only the README changed after them. The wall times of version 1.1 without the stage's sign-off checks are kept in the second column: that 2-core run took longer although it had less to do, so the wall time depends on the machine's state as much as on the checks.
 
-| Full `.ci/run` | Wall time | Result |
-|---|---|---|
-| 8 cores | 1,068 s (18 minutes) | 284 passed, 0 failed |
-| 6 cores (`taskset -c 2-7 bash .ci/run`) | 1,600 s (27 minutes) | 284 passed, 0 failed |
-| 2 cores (`taskset -c 0,1 bash .ci/run`) | 4,529 s (75 minutes) | 283 passed, 1 failed (coverage, as described above) |
+| Full `.ci/run` | Wall time of version 1.1 | Wall time now | Result now |
+|---|---|---|---|
+| 6 cores (`taskset -c 2-7 bash .ci/run`) | 1,600 s (27 minutes) | 1,193 s (20 minutes) | 294 passed, 0 failed |
+| 2 cores (`taskset -c 0,1 bash .ci/run`) | 4,529 s (75 minutes) | 3,134 s (52 minutes) | 294 passed, 0 failed |
+
+On two cores the proofs took 1,541 s on their one job slot (941 s for the update core, 489 s for the stage's order tasks and 111 s for its progress, RAM and ready tasks), and coverage ended last, at 3,130 s of `make ci`.
 
 ## Known issues
 
 These are the open points as of this version, each with its reason.
 
-- The formal harness ties the test enable to 0, so the proofs say nothing about the test enable.
+- The formal harnesses of the sketch and of the stage tie the test enable to 0, so the proofs say nothing about the test enable.
 - The layouts of `make pnr` cover every unit one at a time, and no chip-level layout of the large build exists. The connecting logic of `tcms_core` and `tcms_top` is in no layout. The scoreboard and the bank controller are laid out with their stages and banks cut out, so the wires to those boxes are not seen, and their box pins are timed with the same 500 ps port delays as every other unit port. The router's own DRC is the only design-rule check; no KLayout DRC or LVS was run. Power figures use default switching activity, so the saving of the clock gates is not measured.
 - The bank's tile placement needed four layout runs. The rule it now follows (tile pin edges clear of the M4 grid lines and each tile pair on the M5 strap pitch) was worked out from those runs, not from the rule deck, and may need revisiting if the tile or the floorplan changes. The reporter's six tiles are placed by the same rule.
 - The gate-level run (`make gatesim`) uses the small build at zero delay, so it checks no timing. Its netlist runs four top-level tests (`top_smoke_small`, `top_apb_regs_small`, `top_rep_report_backpressure_small` and `top_scan_enable_small`). The probes that count gate enables are not bound to the netlist, so there the scan test checks the results against the reference model but not that every gate saw the test enable. No drain with an error response and no reset under traffic runs on the netlist, and the large build's netlist is not simulated.
@@ -247,11 +264,13 @@ These are the open points as of this version, each with its reason.
 - The interface does not give the cycle in which `STATUS.ACTIVE_COPY` changes after a marker, or what a change of `CTRL.TICK_EN` within the three cycles between a tick edge and its request does. The tests avoid both.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`, and `make ci` leaves that run to coverage. `make coverage` builds and runs the rest of its tests in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
-- The 2-core run of `.ci/run` took 75 minutes against the limit of 100, on this machine's cores. A machine with slower cores comes closer to the limit, and each check added to CI adds to that time.
+- The 2-core run of `.ci/run` took 52 minutes against the limit of 100 on this machine's cores, and 75 minutes for less work in an earlier run. A machine with slower or busier cores comes closer to the limit, and each check added to CI adds to that time.
 - Coverage runs 28 chosen tests, so a change to the RTL or the tests can leave a point that only a left-out test reaches, which then fails `make coverage` until that test is added to its list. `RequestsTogether_C` is reached by one test only (`top_swap_sources`).
-- The stateful stage is not signed off. Its line, branch and cover-point coverage, its formal proofs (results equal to the sequential model, CPU operations completing within their bound), its layout and a gate-level run have not been done, so `make coverage`, `make formal`, `make pnr` and `make gatesim` do not cover it.
-- The stateful stage's formal build is checked by lint, the synthesis lint and the datapath test `salu_alu_formal` only; no top-level test runs on it.
-- The stateful stage's counters are not tested across their 32-bit wrap, and its tests start from a random two-state register state. The RTL review ran 28 of its tests in four states once, outside `make test`, with every known-value assertion on.
-- Two power points of the stateful stage are known and left as they are: the array's clear drives every tile's word 0 in each cycle while the reset is held with the clock running, and the R, M and X records load the whole op for an error, of which only the kind is used. Neither changes a result or the idle figure.
-- The stateful stage's mutant draw put no row in the array or the top, so a fault there is caught only if a test happens to catch it.
+- The stage's order proof reaches depth 19 with free input, against the aim of 22, which a dependence at distance 4 needs, and of 20 for a write-combined run of three requests. Two attempts at depth 22 did not finish (free input with bitwuzla, yices and ABC's `bmc3`, where step 19 took over 4 minutes; and runs restricted to two or three requests, one action and narrow indices, which did not finish steps 18 to 20). Its window therefore holds dependences at distance 1 only, and dependences at distances 2 to 4, write combining and the history register are checked in simulation only, by the directed tests of review finding S2 and by the same model check bound to every test. The stage's deep tasks of `make formal-deep` have not been run to completion.
+- The stage's proofs restrict their stimulus: operands, constants and write data come from 3 bits, base, CPU address and fill count from 0 to 15, `CPU_WAIT` from 0 to 3 (so its reset value of 16 is not proved), and reset comes only in step 0. The sequential model uses the stage's own ALU and result modules, which only the datapath testbench checks against the independent reference model. The array is compared through CPU reads only, and the counters and interrupts are not compared. The proofs read internal signal names, so renaming them breaks the proofs. The large and small builds are covered by the same properties in simulation only.
+- The stage's formal build is checked by lint, the synthesis lint, the proofs and the datapath test `salu_alu_formal`; no top-level test runs on it.
+- The stage's counters are taken across their 32-bit wrap by a preset of the counter register through the testbench, not by counting. Its tests start from a random two-state register state, and only the six tests of the gate-level run start from unknown values. The netlist run has no probes, so it checks neither the RAM enables nor the enables in reset, and it runs at zero delay.
+- Coverage of the stage runs eight chosen tests, seven on its small build's top-level testbench and one on its datapath testbench, so a point that only a left-out test or only the large build reaches would fail `make coverage` until a test that reaches it is added to its list.
+- The stage's tile rule was extended from router results (violations with an M4 grid line 3, 9 or 21 nm inside a pin edge, none at 15, 27 or 33 nm), not from the rule deck. Its die of 370 um is set by the tile array, and its power figures use default switching activity.
+- One power point of the stage is known and left as it is: the R, M and X records load the whole op for an error, of which only the kind is used. It changes no result and not the idle figure.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
