@@ -238,7 +238,7 @@ The core time of each check (user and system time of the check and all its proce
 | stateful stage's proofs | none | 516 s for its seven tasks | `make formal FORMAL_TASKS= FORMAL_JOBS=1`, which runs the stage's tasks alone |
 | Total | about 24,000 s (400 minutes) | about 8,900 s (148 minutes), with the stage's 1,330 s | |
 
-Full runs of `.ci/run` on clean clones with an empty HOME, on the code of this version, measured the wall times below on this 8-core machine (the whole script under `/usr/bin/time`, package installation included). The 6-core and 2-core runs started at the same time on disjoint cores, and the 2-core run went on alone after the 6-core run ended. Only the README changed after them. The wall times of version 1.1 without the stage's sign-off checks are kept in the second column: that 2-core run took longer although it had less to do, so the wall time depends on the machine's state as much as on the checks.
+Full runs of `.ci/run` on clean clones with an empty HOME, on the code of this version, measured the wall times below on this 8-core machine (the whole script under `/usr/bin/time`, package installation included). The 6-core and 2-core runs started at the same time on disjoint cores, and the 2-core run went on alone after the 6-core run ended. After them only documents and the mutant draw script changed. CI does not run the draw script, and it was checked to draw the same rows for both blocks as before. The wall times of version 1.1 without the stage's sign-off checks are kept in the second column: that 2-core run took longer although it had less to do, so the wall time depends on the machine's state as much as on the checks.
 
 | Full `.ci/run` | Wall time of version 1.1 | Wall time now | Result now |
 |---|---|---|---|
