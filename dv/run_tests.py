@@ -18,7 +18,8 @@ import sys
 import threading
 import time
 
-BUILDS = ("large", "small", "formal", "salu_large", "salu_small", "salu_formal")
+BUILDS = ("large", "small", "formal", "salu_large", "salu_small", "salu_formal",
+          "lpm_large", "lpm_small", "lpm_formal")
 STATUSES = ("req", "known")
 DEFAULT_TIMEOUT_S = 600
 SLOT_POLL_S = 0.5

@@ -15,3 +15,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/tcms_*pkg*.sv"
 // The stateful stage follows the same two rules for its packages
 lint_off -rule DECLFILENAME -file "*rtl/salu/tcms_salu_cfg_pkg_*.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/salu/tcms_salu_*pkg*.sv"
+
+// The LPM lookup follows the same two rules for its packages
+lint_off -rule DECLFILENAME -file "*rtl/lpm/tcms_lpm_cfg_pkg_*.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/lpm/tcms_lpm_*pkg*.sv"
