@@ -254,9 +254,7 @@ package tcms_lpm_pkg;
   endfunction
 
   function automatic offset_t length_offset(length_t length);
-    length_t below;
-    below = length - 1'b1;
-    return below[OffsetWidth-1:0];
+    return offset_t'(length - 1'b1);
   endfunction
 
   // Key cut to its top bits
@@ -273,16 +271,14 @@ package tcms_lpm_pkg;
 
   // Stem field of a key for level j
   function automatic stem_t key_stem(key_t key, level_t level);
-    key_t masked;
-    masked = key_mask(key, length_t'(LevelSpan * level));
-    return masked[KeyWidth-1:LevelSpan];
+    return stem_t'(key_mask(key, length_t'(LevelSpan * level)) >> LevelSpan);
   endfunction
 
   // The four key bits below the stem of level j
   function automatic logic [NibbleWidth-1:0] key_nibble(key_t key, level_t level);
     key_t shifted;
     shifted = key << (LevelSpan * level);
-    return shifted[KeyWidth-1-:NibbleWidth];
+    return NibbleWidth'(shifted >> StemWidth);
   endfunction
 
   // Bitmap bit of a route at offset o whose next o + 1 key bits are v
