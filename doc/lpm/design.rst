@@ -42,7 +42,7 @@ Every op enters in one cycle ``t`` and moves one stage per cycle. The stages and
      - direct, segment
    * - ``t + 3``
      - N
-     - RAM reads, writes and clear rows of the direct levels and segments, from registers; default route read and written
+     - RAM reads, writes and clear rows of the direct levels and segments, from registers
      - direct, segment
    * - ``t + 4``
      - C
@@ -50,8 +50,8 @@ Every op enters in one cycle ``t`` and moves one stage per cycle. The stages and
      - direct, segment
    * - ``t + 5``
      - P
-     - ``op_p`` and the level results; deepest level, length, route tag and route CRC
-     - match
+     - ``op_p`` and the level results; default route read and written; deepest level, length, route tag and route CRC
+     - direct, match
    * - ``t + 6``
      - R
      - route RAM reads, writes and clear rows
@@ -83,7 +83,7 @@ The engine changes the node counts, the level-active flags, the segment and rout
 Clear
 =====
 
-A clear row is an op of its own. It raises ``clr_i`` of every RAM wrapper of the direct levels and segments in stage N and of the route table in stage R with its row number, so the whole sweep takes as many ops as the deepest tile has rows. The default route is cleared by row 0 in stage N. After reset the engine offers rows from the first cycle after the first rising edge, so no RAM, register or gate is enabled while reset is held.
+A clear row is an op of its own. It raises ``clr_i`` of every RAM wrapper of the direct levels and segments in stage N and of the route table in stage R with its row number, so the whole sweep takes as many ops as the deepest tile has rows. The default route is cleared by row 0 in stage P, where it is also read and written, so it needs no copy in the stage registers. After reset the engine offers rows from the first cycle after the first rising edge, so no RAM, register or gate is enabled while reset is held.
 
 Power
 =====
