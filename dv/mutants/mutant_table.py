@@ -50,6 +50,18 @@ SALU_UNITS = (
     ("salu_top", ("rtl/salu/tcms_salu_top.sv",), "salu_random_dense_small_1"),
 )
 
+# Units of the LPM lookup, whose mutants stand in a table of their own
+LPM_UNITS = (
+    ("lpm_hash", ("rtl/lpm/tcms_lpm_hash.sv",), "lpm_hash_large"),
+    ("lpm_direct", ("rtl/lpm/tcms_lpm_direct.sv",), "lpm_random_small_1"),
+    ("lpm_segment", ("rtl/lpm/tcms_lpm_segment.sv",), "lpm_random_small_1"),
+    ("lpm_match", ("rtl/lpm/tcms_lpm_match.sv",), "lpm_random_small_1"),
+    ("lpm_route", ("rtl/lpm/tcms_lpm_route.sv",), "lpm_random_small_1"),
+    ("lpm_engine", ("rtl/lpm/tcms_lpm_engine*.sv",), "lpm_engine_random_small"),
+    ("lpm_regs", ("rtl/lpm/tcms_lpm_regs.sv",), "lpm_registers_small"),
+    ("lpm_top", ("rtl/lpm/tcms_lpm_top.sv",), "lpm_random_small_1"),
+)
+
 # Each block draws from its own units into its own table with its own random
 # source, and a drawn line must still elaborate in the block's large build
 BLOCKS = {
@@ -71,9 +83,18 @@ BLOCKS = {
         "file_list": "rtl/tcms_salu_large.f",
         "top": "tcms_salu_top",
     },
+    "lpm": {
+        "units": LPM_UNITS,
+        "table": "dv/lpm/mutants.tsv",
+        "removed": "dv/lpm/mutants_removed.tsv",
+        "seed": "dv/lpm/mutants_seed.bin",
+        "prefix": "p",
+        "file_list": "rtl/tcms_lpm_large.f",
+        "top": "tcms_lpm_top",
+    },
 }
 
-UNIT_NAMES = tuple(name for name, _, _ in UNITS + SALU_UNITS)
+UNIT_NAMES = tuple(name for name, _, _ in UNITS + SALU_UNITS + LPM_UNITS)
 
 
 def unit_files(root=".", units=UNITS):
@@ -92,7 +113,7 @@ def unit_files(root=".", units=UNITS):
 
 
 def unit_test(unit):
-    for name, _, test in UNITS + SALU_UNITS:
+    for name, _, test in UNITS + SALU_UNITS + LPM_UNITS:
         if name == unit:
             return test
     raise KeyError(unit)
