@@ -500,8 +500,9 @@ module tcms_lpm_engine
   assign route_full = &route_result_i.ways_valid;
   assign route_way = route_free_way(route_result_i.ways_valid[route_bank]);
 
-  // Pick the node's bucket by the same rule
-  assign node_found = node_q.hit;
+  // Pick the node's bucket by the same rule. The node capture loads only for
+  // hashed levels, so it is ignored for the others.
+  assign node_found = hashed_level && node_q.hit;
   assign node_fills[0] = node_fill(node_q.ways_valid[0]);
   assign node_fills[1] = node_fill(node_q.ways_valid[1]);
   assign node_bank = node_fills[1] < node_fills[0];
@@ -587,11 +588,13 @@ module tcms_lpm_engine
   // Build the words of the write. A deleted route and an emptied node are
   // written as all zeros.
   always_comb begin
-    payload_d                     = '0;
-    payload_d.result_hop          = route_result_i.next_hop;
-    payload_d.write.node_we       = write_node;
-    payload_d.write.node_bank     = node_found ? node_q.hit_bank : node_bank;
-    payload_d.write.node_way      = node_found ? node_q.hit_way : node_way;
+    payload_d               = '0;
+    payload_d.result_hop    = route_result_i.next_hop;
+    payload_d.write.node_we = write_node;
+    if (hashed_level) begin
+      payload_d.write.node_bank = node_found ? node_q.hit_bank : node_bank;
+      payload_d.write.node_way  = node_found ? node_q.hit_way : node_way;
+    end
     payload_d.write.direct_we     = write_direct;
     payload_d.write.direct_bitmap = new_bitmap;
     payload_d.write.default_we    = write_default;
