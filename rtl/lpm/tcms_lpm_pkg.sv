@@ -44,8 +44,9 @@ package tcms_lpm_pkg;
   localparam int unsigned DirectWordsMax = (DirectLevels > 1) ? (1 << (LevelSpan * (DirectLevels - 1) - 1)) : 1;
   localparam int unsigned DirectAddrWidth = (DirectWordsMax > 1) ? $clog2(DirectWordsMax) : 1;
 
-  // Clear sweep
-  localparam int unsigned RowWidth = $clog2(128);
+  // Clear sweep, one row of every tile per op
+  localparam int unsigned TileWords = 128;
+  localparam int unsigned RowWidth = $clog2(TileWords);
 
   // Hashes: reflected CRC-32 for nodes and CRC-32C for routes, both started
   // at all ones and inverted at the end, over the masked key in whole bytes,
@@ -157,8 +158,8 @@ package tcms_lpm_pkg;
 
   // Hashes of one hashed level's stem, valid in stage H
   typedef struct packed {
-    segment_t                      segment;
-    seg_bucket_t [Banks-1:0]       bucket;
+    segment_t                segment;
+    seg_bucket_t [Banks-1:0] bucket;
   } level_hash_t;
 
   // Hashes of a route tag, valid in stage R
