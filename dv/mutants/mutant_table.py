@@ -52,14 +52,14 @@ SALU_UNITS = (
 
 # Units of the LPM lookup, whose mutants stand in a table of their own
 LPM_UNITS = (
-    ("lpm_hash", ("rtl/lpm/tcms_lpm_hash.sv",), "lpm_hash_large"),
-    ("lpm_direct", ("rtl/lpm/tcms_lpm_direct.sv",), "lpm_random_small_1"),
-    ("lpm_segment", ("rtl/lpm/tcms_lpm_segment.sv",), "lpm_random_small_1"),
-    ("lpm_match", ("rtl/lpm/tcms_lpm_match.sv",), "lpm_random_small_1"),
-    ("lpm_route", ("rtl/lpm/tcms_lpm_route.sv",), "lpm_random_small_1"),
+    ("lpm_hash", ("rtl/lpm/tcms_lpm_hash.sv",), "lpm_hash_small"),
+    ("lpm_direct", ("rtl/lpm/tcms_lpm_direct.sv",), "lpm_random_full_small_2"),
+    ("lpm_segment", ("rtl/lpm/tcms_lpm_segment.sv",), "lpm_random_full_small_2"),
+    ("lpm_match", ("rtl/lpm/tcms_lpm_match.sv",), "lpm_random_full_small_2"),
+    ("lpm_route", ("rtl/lpm/tcms_lpm_route.sv",), "lpm_random_full_small_2"),
     ("lpm_engine", ("rtl/lpm/tcms_lpm_engine*.sv",), "lpm_engine_random_small"),
     ("lpm_regs", ("rtl/lpm/tcms_lpm_regs.sv",), "lpm_registers_small"),
-    ("lpm_top", ("rtl/lpm/tcms_lpm_top.sv",), "lpm_random_small_1"),
+    ("lpm_top", ("rtl/lpm/tcms_lpm_top.sv",), "lpm_random_full_small_2"),
 )
 
 # Each block draws from its own units into its own table with its own random
