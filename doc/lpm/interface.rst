@@ -285,7 +285,7 @@ A refused command sets ``INT_STATUS.CMD_REFUSED`` and changes nothing else. ``OP
 Results
 -------
 
-When a command completes, ``RESULT`` holds its outcome. ``CODE`` is always set. The other fields are set only when ``HIT`` is 1 and read 0 otherwise.
+When a command completes, ``RESULT`` holds its outcome until the next command completes. ``CODE`` is always set. The other fields are set only when ``HIT`` is 1 and read 0 otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -350,7 +350,7 @@ Command timing
 
 Let ``a`` be the APB access cycle of an accepted command and ``W`` the value of ``UPDATE_WAIT`` in that cycle. ``STATUS.BUSY`` reads 1 from cycle ``a + 1``.
 
-``INSERT``, ``DELETE``, ``FIND`` and ``LOOKUP`` are carried out by ops: a probe, which reads the tables that the route concerns, and for an ``INSERT`` or ``DELETE`` that changes the tables, a write, which changes them. ``FIND`` is one probe and ``LOOKUP`` one lookup op. An ``INSERT`` refused as ``FULL`` or a ``DELETE`` of a route that is not stored has no write. An op becomes pending, and enters the pipeline in the first cycle ``x``, from the cycle ``p`` in which it became pending, in which no lookup is accepted. If it has not entered by the end of cycle ``p + W``, ``lkp_ready_o`` is low in cycle ``p + W + 1``, and the op enters in that cycle. That cycle is a bubble. A cycle in which ``lkp_valid_i`` is low lets the op enter without a bubble.
+``INSERT``, ``DELETE``, ``FIND`` and ``LOOKUP`` are carried out by ops: a probe, which reads the tables that the route concerns, and for an ``INSERT`` or ``DELETE`` that changes the tables, a write, which changes them. ``FIND`` is one probe and ``LOOKUP`` one lookup op. Every ``INSERT`` that is not refused has a write, also a ``REPLACED`` with the same next hop, and so has every ``DELETED``. An ``INSERT`` refused as ``FULL`` or a ``DELETE`` of a route that is not stored has no write. An op becomes pending, and enters the pipeline in the first cycle ``x``, from the cycle ``p`` in which it became pending, in which no lookup is accepted. If it has not entered by the end of cycle ``p + W``, ``lkp_ready_o`` is low in cycle ``p + W + 1``, and the op enters in that cycle. That cycle is a bubble. A cycle in which ``lkp_valid_i`` is low lets the op enter without a bubble.
 
 * The first op is pending from ``p = a + 1``.
 * The write of a command whose probe entered in cycle ``e`` is pending from ``e + L + 1``.
@@ -776,5 +776,5 @@ The testbench measures these figures as defined here. Every RAM access goes thro
      - Wrapper read enables against the rule of `RAM reads`_ on the random workload
      - Equal
    * - Idle
-     - From 16 cycles after the latest of the last acceptance, the last APB access and the completion of the last command, until the next acceptance or APB transfer, with ``test_en_i`` low: no ``tcms_ram_1r1w`` enable (read, write or clear), no ``tcms_pipe_reg`` enable and no ``tcms_clock_gate`` enable in any cycle
+     - From 16 cycles after the latest of the last acceptance, the last APB access, the completion of the last command and the end of the clear after reset (``STATUS.READY`` reads 1), until the next acceptance or APB transfer, with ``test_en_i`` low: no ``tcms_ram_1r1w`` enable (read, write or clear), no ``tcms_pipe_reg`` enable and no ``tcms_clock_gate`` enable in any cycle
      - Holds
