@@ -14,15 +14,18 @@ BUILDS := large small formal
 # rtl/tcms_BUILD.f.
 LINT_TOP ?= tcms_top
 SALU_BUILDS := salu_large salu_small salu_formal
+LPM_BUILDS := lpm_large lpm_small lpm_formal
 CHECK_PAIRS ?= $(foreach build,$(BUILDS),$(build):$(LINT_TOP)) \
-  $(foreach build,$(SALU_BUILDS),$(build):tcms_salu_top)
+  $(foreach build,$(SALU_BUILDS),$(build):tcms_salu_top) \
+  $(foreach build,$(LPM_BUILDS),$(build):tcms_lpm_top)
 CLOCK_GATE_MODULE := $(if $(wildcard rtl/tcms_clock_gate.sv),tcms_clock_gate)
 
-# Test lists of make test and tables of make mutants: the sketch's and the stateful
-# stage's. TEST_LIST=FILE alone still runs one list.
+# Test lists of make test and tables of make mutants: the sketch's, the stateful
+# stage's and the LPM lookup's. TEST_LIST=FILE alone still runs one list.
 TEST_LIST ?= dv/tests.list
 SALU_TEST_LIST := dv/salu/tests.list
-TEST_LISTS ?= $(if $(filter command line,$(origin TEST_LIST)),$(TEST_LIST),$(TEST_LIST) $(SALU_TEST_LIST))
+LPM_TEST_LIST := dv/lpm/tests.list
+TEST_LISTS ?= $(if $(filter command line,$(origin TEST_LIST)),$(TEST_LIST),$(TEST_LIST) $(SALU_TEST_LIST) $(LPM_TEST_LIST))
 MUTANT_TABLES ?= dv/mutants/mutants.tsv dv/salu/mutants.tsv
 MUTANT_RUNNER := dv/mutants/run_mutants.py
 
@@ -36,7 +39,7 @@ include syn/boxes.mk
 include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: help lint test elab model synth synth-salu pnr pnr-unit mutants ci versions clean
+.PHONY: help lint test elab model synth synth-salu synth-lpm pnr pnr-unit mutants ci versions clean
 
 help:
 	@echo "Targets:"
@@ -46,6 +49,7 @@ help:
 	@echo "  model     run the protocol models"
 	@echo "  synth     synthesize the full-size design"
 	@echo "  synth-salu  synthesize the stateful stage's large build"
+	@echo "  synth-lpm  synthesize the LPM lookup's large build"
 	@echo "  pnr       lay out and prove each unit of PNR_UNITS ($(PNR_UNITS)), then run gatesim"
 	@echo "  gatesim   run the small builds' netlists of the sketch and the stage: top-level tests and reset checks"
 	@echo "  mutants   run the mutant tables (MUTANT_TABLES=$(MUTANT_TABLES))"
@@ -129,6 +133,15 @@ synth-salu:
 	fi
 	@mkdir -p $(BUILD)/synth
 	$(call SYNTH_RUN,salu_large,$(abspath $(BUILD))/synth,tcms_salu_top) 2>&1 | tee $(BUILD)/synth/synth_salu_large.log
+
+# Synthesis of the LPM lookup's large build
+synth-lpm:
+	@if [ ! -f $(SYNTH_SCRIPT) ]; then \
+	  echo "synth-lpm: the synthesis script $(SYNTH_SCRIPT) does not exist yet, so nothing was synthesized" >&2; \
+	  exit 1; \
+	fi
+	@mkdir -p $(BUILD)/synth
+	$(call SYNTH_RUN,lpm_large,$(abspath $(BUILD))/synth,tcms_lpm_top) 2>&1 | tee $(BUILD)/synth/synth_lpm_large.log
 
 # Lay out each unit alone at the large build's widths, because the whole
 # block is past the cell count that one layout run takes, then run the
