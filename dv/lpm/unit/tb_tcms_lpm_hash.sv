@@ -5,6 +5,7 @@ module tb_tcms_lpm_hash;
   import tcms_lpm_ref_pkg::*;
 
   localparam int unsigned HashLatency = 1;
+  localparam int unsigned MatchLatency = 1;
   localparam int unsigned MaxCycles = 2000000;
   localparam int unsigned ProgressCycles = 10000;
   localparam int unsigned MaxReports = 20;
@@ -52,6 +53,16 @@ module tb_tcms_lpm_hash;
     int          vector;
   } expect_t;
 
+  // One op of the match unit in flight, with the route tag it should give
+  typedef struct {
+    bit                     valid;
+    tcms_lpm_pkg::op_kind_e kind;
+    ref_key_t               key;
+    int unsigned            length;
+    int                     vector;
+    string                  stimulus;
+  } route_expect_t;
+
   tcms_lpm_pkg::op_t                       op;
   tcms_lpm_pkg::level_range_t [Levels-1:0] ranges;
   tcms_lpm_pkg::level_hash_t  [Levels-1:0] hashes;
@@ -65,19 +76,41 @@ module tb_tcms_lpm_hash;
       .hash_o   (hashes)
   );
 
+  tcms_lpm_pkg::op_t                            match_op;
+  tcms_lpm_pkg::level_match_t    [  Levels-1:0] direct;
+  tcms_lpm_pkg::segment_result_t [Segments-1:0] segment_results;
+  tcms_lpm_pkg::default_route_t                 default_route;
+  tcms_lpm_pkg::route_req_t                     route_req;
+
+  tcms_lpm_match u_match (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .test_en_i (1'b0),
+      .op_p_i    (match_op),
+      .direct_i  (direct),
+      .segments_i(segment_results),
+      .default_i (default_route),
+      .req_o     (route_req)
+  );
+
   tcms_tb_watchdog #(.Cycles(MaxCycles)) u_watchdog (.clk_i(clk));
 
-  tcms_lpm_ref model;
-  vector_t     vectors      [$];
-  expect_t     in_flight    [$];
-  int unsigned model_errors;
-  int unsigned unit_errors;
-  int unsigned model_checks;
-  int unsigned unit_checks;
-  int unsigned unit_ops;
-  int unsigned cycles;
-  int unsigned num_ops;
-  int unsigned reports;
+  tcms_lpm_ref   model;
+  vector_t       vectors            [$];
+  expect_t       in_flight          [$];
+  route_expect_t route_in_flight    [$];
+  int unsigned   route_errors;
+  int unsigned   route_checks;
+  int unsigned   route_ops;
+  int unsigned   route_vectors_sent;
+  int unsigned   model_errors;
+  int unsigned   unit_errors;
+  int unsigned   model_checks;
+  int unsigned   unit_checks;
+  int unsigned   unit_ops;
+  int unsigned   cycles;
+  int unsigned   num_ops;
+  int unsigned   reports;
 
   task automatic model_fail(string text);
     $error("model: %s", text);
@@ -89,6 +122,14 @@ module tb_tcms_lpm_hash;
     unit_errors++;
     if (reports < MaxReports) begin
       $error("unit: %s", text);
+      reports++;
+    end
+  endtask
+
+  task automatic route_fail(string text);
+    route_errors++;
+    if (reports < MaxReports) begin
+      $error("match: %s", text);
       reports++;
     end
   endtask
@@ -378,20 +419,27 @@ module tb_tcms_lpm_hash;
     in_flight.push_back(entry);
   endtask
 
-  task automatic step(bit valid, ref_key_t key, int vector, bit command, bit scramble);
+  // Check both units' outputs of the last edge, ahead of the next drive
+  task automatic tick();
     @(negedge clk);
     check_unit();
-    drive(valid, key, vector, command, scramble);
+    check_route();
     cycles++;
     if (cycles % ProgressCycles == 0) begin
-      $display("[%0t] %0d cycles, %0d lookups, %0d unit errors", $time, cycles, unit_ops,
-               unit_errors);
+      $display("[%0t] %0d cycles, %0d lookups, %0d unit errors, %0d route ops, %0d match errors",
+               $time, cycles, unit_ops, unit_errors, route_ops, route_errors);
     end
   endtask
 
-  // Let every op leave the unit before the ranges change
+  task automatic step(bit valid, ref_key_t key, int vector, bit command, bit scramble);
+    tick();
+    drive(valid, key, vector, command, scramble);
+    drive_route_idle();
+  endtask
+
+  // Let every op leave both units before the ranges change
   task automatic drain();
-    repeat (HashLatency + 1) begin
+    repeat (HashLatency + MatchLatency + 1) begin
       step(1'b0, '0, -1, 1'b0, 1'b0);
     end
   endtask
@@ -415,6 +463,248 @@ module tb_tcms_lpm_hash;
     end
     return text;
   endfunction
+
+  // Compare the match unit's route request with the op sent MatchLatency cycles earlier
+  task automatic check_route();
+    route_expect_t entry;
+    bit [31:0] crc;
+    int unsigned bucket0, bucket1, length;
+    int unsigned seen_bucket0, seen_bucket1, seen_length;
+    ref_key_t prefix, seen_prefix;
+    if (route_in_flight.size() < MatchLatency) begin
+      return;
+    end
+    entry = route_in_flight.pop_front();
+    if (!entry.valid) begin
+      return;
+    end
+    length = entry.length;
+    prefix = ref_mask(entry.key, length);
+    crc = ref_route_crc(entry.key, length);
+    bucket0 = ref_route_bucket(crc, 0);
+    bucket1 = ref_route_bucket(crc, 1);
+
+    // Take the spec's own buckets for a vector
+    if (entry.vector >= 0) begin
+      bucket0 = vectors[entry.vector].bucket0;
+      bucket1 = vectors[entry.vector].bucket1;
+    end
+    route_checks++;
+    if ($isunknown(
+            {route_req.kind, route_req.read, route_req.bucket, route_req.prefix, route_req.length}
+        )) begin
+      route_fail($sformatf(
+                 "%s key %h%s: route request is unknown (kind %b read %b b %b prefix %b length %b)",
+                 entry.kind.name(),
+                 entry.key,
+                 entry.stimulus,
+                 route_req.kind,
+                 route_req.read,
+                 route_req.bucket,
+                 route_req.prefix,
+                 route_req.length
+                 ));
+      return;
+    end
+    seen_bucket0 = route_req.bucket[0];
+    seen_bucket1 = route_req.bucket[1];
+    seen_prefix  = ref_key_t'(route_req.prefix);
+    seen_length  = route_req.length;
+    // The default route is a register, so only a length of 1 or more reads the table
+    if (route_req.kind != entry.kind || route_req.read != (length > 0) || seen_length != length ||
+        seen_prefix != prefix || seen_bucket0 != bucket0 || seen_bucket1 != bucket1) begin
+      route_fail($sformatf(
+                 "%s key %h%s: expected %s read %b prefix %h length %0d b0 %0d b1 %0d, seen %s read %b prefix %h length %0d b0 %0d b1 %0d",
+                 entry.kind.name(),
+                 entry.key,
+                 entry.stimulus,
+                 entry.kind.name(),
+                 length > 0,
+                 prefix,
+                 length,
+                 bucket0,
+                 bucket1,
+                 route_req.kind.name(),
+                 route_req.read,
+                 seen_prefix,
+                 seen_length,
+                 seen_bucket0,
+                 seen_bucket1
+                 ));
+    end
+  endtask
+
+  task automatic clear_route_inputs();
+    match_op = '0;
+    direct = '0;
+    segment_results = '0;
+    default_route = '0;
+  endtask
+
+  // Fill the level inputs with random entries, with hits only where the unit must ignore them.
+  // A level hits in one segment at most, as only its stem's segment is read.
+  task automatic scramble_route_inputs(bit hits);
+    bit level_hit[Levels];
+    direct = '0;
+    segment_results = '0;
+    level_hit = '{default: 1'b0};
+    for (int unsigned d = 0; d < Levels; d++) begin
+      direct[d].offset = $urandom;
+      direct[d].hit = (hits || d >= DirectLevels) ? $urandom : 1'b0;
+    end
+    for (int unsigned s = 0; s < Segments; s++) begin
+      segment_results[s].level  = $urandom_range(Levels - 1);
+      segment_results[s].offset = $urandom;
+      if (hits && segment_results[s].level >= DirectLevels &&
+          !level_hit[segment_results[s].level] && $urandom_range(
+              1
+          ) == 1) begin
+        segment_results[s].hit = 1'b1;
+        level_hit[segment_results[s].level] = 1'b1;
+      end
+    end
+    default_route = {$urandom, $urandom};
+  endtask
+
+  // Set one level's match, through a direct level or through one segment
+  task automatic set_match(int unsigned length, int unsigned segment, output string text);
+    int unsigned level, offset;
+    level  = (length - 1) / tcms_lpm_pkg::LevelSpan;
+    offset = (length - 1) % tcms_lpm_pkg::LevelSpan;
+    if (level < DirectLevels) begin
+      direct[level].hit = 1'b1;
+      direct[level].offset = offset;
+      text = $sformatf(" direct %0d:%0d", level, offset);
+    end else begin
+      segment_results[segment].hit = 1'b1;
+      segment_results[segment].level = level;
+      segment_results[segment].offset = offset;
+      text = $sformatf(" segment %0d:%0d:%0d", segment, level, offset);
+    end
+  endtask
+
+  function automatic int unsigned random_length(int unsigned shortest, int unsigned longest);
+    case ($urandom_range(
+        7
+    ))
+      0: return shortest;
+      1: return longest;
+      default: return $urandom_range(longest, shortest);
+    endcase
+  endfunction
+
+  // Drive one cycle of the match unit. A probe carries its length, a lookup
+  // has its deepest match set to the length, optionally under shallower ones.
+  task automatic drive_route(bit valid, bit probe, bit command, ref_key_t key, int unsigned length,
+                             int vector, bit shallower, bit scramble);
+    route_expect_t entry;
+    int unsigned deepest_segment;
+    string text;
+    clear_route_inputs();
+    if (scramble) begin
+      scramble_route_inputs(probe);
+      match_op.row = $urandom;
+      match_op.key = {$urandom, $urandom};
+      match_op.length = $urandom;
+    end
+    entry.valid = valid;
+    entry.key = key & RefKeyMask;
+    entry.length = length;
+    entry.vector = vector;
+    entry.stimulus = "";
+    if (valid && probe) begin
+      entry.kind = tcms_lpm_pkg::OP_PROBE;
+      match_op.key = key[KeyWidth-1:0];
+      match_op.length = length;
+      entry.stimulus = $sformatf(" length %0d", length);
+    end else if (valid) begin
+      entry.kind = command ? tcms_lpm_pkg::OP_CMD_LOOKUP : tcms_lpm_pkg::OP_LOOKUP;
+      match_op.key = key[KeyWidth-1:0];
+      deepest_segment = $urandom_range(Segments - 1);
+
+      // Add shallower matches in the direct levels and other segments, one segment per level
+      if (shallower) begin
+        bit level_hit[Levels];
+        level_hit = '{default: 1'b0};
+        for (int unsigned d = 0; d < DirectLevels && 4 * d + 1 < length; d++) begin
+          if ($urandom_range(1) == 1) begin
+            set_match(random_length(4 * d + 1, (4 * d + 4 < length) ? 4 * d + 4 : length - 1),
+                      deepest_segment, text);
+            entry.stimulus = {entry.stimulus, text};
+          end
+        end
+        for (int unsigned s = 0; s < Segments; s++) begin
+          int unsigned level;
+          level = $urandom_range(Levels - 1);
+          if (s == deepest_segment || level < DirectLevels || level >= (length - 1) / 4 ||
+              level_hit[level] || $urandom_range(
+                  1
+              ) == 0) begin
+            continue;
+          end
+          level_hit[level] = 1'b1;
+          set_match(random_length(4 * level + 1, 4 * level + 4), s, text);
+          entry.stimulus = {entry.stimulus, text};
+        end
+      end
+      set_match(length, deepest_segment, text);
+      entry.stimulus = {entry.stimulus, text, " deepest"};
+    end
+    if (valid) begin
+      match_op.kind = entry.kind;
+      route_ops++;
+    end else begin
+      entry.kind = tcms_lpm_pkg::OP_NONE;
+    end
+    route_in_flight.push_back(entry);
+  endtask
+
+  task automatic drive_route_idle();
+    drive_route(1'b0, 1'b0, 1'b0, '0, 0, -1, 1'b0, 1'b0);
+  endtask
+
+  task automatic route_step(bit valid, bit probe, bit command, ref_key_t key, int unsigned length,
+                            int vector, bit shallower, bit scramble);
+    tick();
+    drive(1'b0, '0, -1, 1'b0, 1'b0);
+    drive_route(valid, probe, command, key, length, vector, shallower, scramble);
+  endtask
+
+  // Route vectors as probes, and as lookups matched at their length
+  task automatic route_vectors(string name, bit probe);
+    int unsigned sent;
+    $display("[%0t] phase %s", $time, name);
+    sent = 0;
+    foreach (vectors[i]) begin
+      if (vectors[i].node || (!probe && vectors[i].amount == 0)) begin
+        continue;
+      end
+      route_step(1'b1, probe, 1'b0, vectors[i].key, vectors[i].amount, i, 1'b0, 1'b0);
+      sent++;
+    end
+    drain();
+    route_vectors_sent += sent;
+    $display("%0d route vectors through the match unit", sent);
+    if (sent == 0) begin
+      route_fail($sformatf("no route vector for phase %s", name));
+    end
+  endtask
+
+  task automatic random_routes(string name, int unsigned count, int unsigned idle_pct,
+                               int unsigned probe_pct, bit shallower, bit scramble);
+    int unsigned shortest;
+    $display("[%0t] phase %s: %0d cycles", $time, name, count);
+    for (int unsigned i = 0; i < count; i++) begin
+      bit valid, probe;
+      valid = $urandom_range(99) >= idle_pct;
+      probe = $urandom_range(99) < probe_pct;
+      // Keep a lookup's deepest match in a hashed level unless direct levels take part
+      shortest = probe ? 0 : (shallower ? 1 : 4 * DirectLevels + 1);
+      route_step(valid, probe, $urandom_range(1), random_key(), random_length(shortest, KeyWidth),
+                 -1, shallower, scramble);
+    end
+    drain();
+  endtask
 
   // Node vectors through the unit, under reset ranges and with the level owning every segment
   task automatic unit_vectors(string name, bit whole);
@@ -444,6 +734,8 @@ module tb_tcms_lpm_hash;
   task automatic apply_reset(int unsigned edges);
     op = '0;
     in_flight.delete();
+    clear_route_inputs();
+    route_in_flight.delete();
     rst_n = 1'b0;
     repeat (edges) @(negedge clk);
     rst_n = 1'b1;
@@ -458,6 +750,11 @@ module tb_tcms_lpm_hash;
     model_checks = 0;
     unit_checks = 0;
     unit_ops = 0;
+    route_errors = 0;
+    route_checks = 0;
+    route_ops = 0;
+    route_vectors_sent = 0;
+    clear_route_inputs();
     cycles = 0;
     reports = 0;
     op = '0;
@@ -514,7 +811,15 @@ module tb_tcms_lpm_hash;
     apply_ranges();
     random_lookups("command lookups and other fields", num_ops / 4, 20, 30, 1'b1);
 
-    // Reset in mid-traffic, then a lookup in the first cycle after it
+    // Route hashes of the match unit through its ports
+    route_vectors("route vectors as probes", 1'b1);
+    route_vectors("route vectors as lookups", 1'b0);
+    random_routes("random probes", num_ops / 2, 0, 100, 1'b0, 1'b0);
+    random_routes("lookups matched in one segment", num_ops / 2, 0, 0, 1'b0, 1'b0);
+    random_routes("lookups under shallower matches", num_ops / 4, 10, 0, 1'b1, 1'b0);
+    random_routes("probes and lookups with other fields", num_ops / 4, 20, 50, 1'b1, 1'b1);
+
+    // Reset in mid-traffic, then an op in the first cycle after it, for each unit
     $display("[%0t] phase reset in mid-traffic", $time);
     random_ranges();
     apply_ranges();
@@ -523,17 +828,32 @@ module tb_tcms_lpm_hash;
     end
     apply_reset(2);
     drive(1'b1, random_key(), -1, 1'b0, 1'b0);
+    drive_route_idle();
     random_lookups("after reset", num_ops / 8, 10, 0, 1'b0);
+    $display("[%0t] phase match unit reset in mid-traffic", $time);
+    for (int unsigned i = 0; i < 50; i++) begin
+      route_step(1'b1, $urandom_range(1), 1'b0, random_key(), random_length(
+                 4 * DirectLevels + 1, KeyWidth), -1, 1'b0, 1'b0);
+    end
+    apply_reset(2);
+    drive(1'b0, '0, -1, 1'b0, 1'b0);
+    drive_route(1'b1, 1'b1, 1'b0, random_key(), random_length(0, KeyWidth), -1, 1'b0, 1'b0);
+    random_routes("match unit after reset", num_ops / 8, 10, 50, 1'b1, 1'b0);
 
     $display("model: %0d checks, %0d errors; unit: %0d lookups, %0d checks, %0d errors",
              model_checks, model_errors, unit_ops, unit_checks, unit_errors);
-    if (model_errors != 0) begin
-      failure = $sformatf("%0d model errors, %0d unit errors", model_errors, unit_errors);
-    end else begin
-      failure = $sformatf("%0d unit errors", unit_errors);
-    end
-    finish_test(model_errors == 0 && unit_errors == 0 && unit_checks > num_ops && have_vectors,
-                failure);
+    $display("match: %0d ops, %0d route vectors, %0d checks, %0d errors", route_ops,
+             route_vectors_sent, route_checks, route_errors);
+    failure = $sformatf(
+        "%0d model errors, %0d unit errors, %0d match errors",
+        model_errors,
+        unit_errors,
+        route_errors
+    );
+    finish_test(
+        model_errors == 0 && unit_errors == 0 && route_errors == 0 &&
+                unit_checks > num_ops && route_checks > num_ops && have_vectors,
+        failure);
   end
 
 endmodule
