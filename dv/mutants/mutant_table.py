@@ -57,7 +57,7 @@ LPM_UNITS = (
     ("lpm_segment", ("rtl/lpm/tcms_lpm_segment.sv",), "lpm_random_full_small_2"),
     ("lpm_match", ("rtl/lpm/tcms_lpm_match.sv",), "lpm_random_full_small_2"),
     ("lpm_route", ("rtl/lpm/tcms_lpm_route.sv",), "lpm_random_full_small_2"),
-    ("lpm_engine", ("rtl/lpm/tcms_lpm_engine*.sv",), "lpm_engine_random_small"),
+    ("lpm_engine", ("rtl/lpm/tcms_lpm_engine*.sv",), "lpm_engine_random_small_1"),
     ("lpm_regs", ("rtl/lpm/tcms_lpm_regs.sv",), "lpm_registers_small"),
     ("lpm_top", ("rtl/lpm/tcms_lpm_top.sv",), "lpm_random_full_small_2"),
 )
