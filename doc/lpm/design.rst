@@ -74,7 +74,7 @@ Engine ops
 
 The engine's op is offered on ``op_valid_o`` and ``op_o`` and enters in every cycle in which it is offered and ``accept_i`` is low. ``hold_o`` asks the top to hold ``lkp_ready_o`` low in the next cycle. The engine raises it for a route command's op that has waited ``UPDATE_WAIT`` cycles without entering and does not enter in this cycle, and for every cycle before a clear row. The ready register loads ``!hold_o``.
 
-A probe carries the command's key and length. In stage H the hash unit gives the node hash of the command's level, and only the segment that owns that level's stem reads, or the direct level's word. In stage P the match unit takes the command's length in place of the deepest match, so the route hash of the probe comes from the same CRC as that of a lookup. The segments' probe outputs (valid ways of both buckets, the way that holds the stem, its bitmap) are zero in every segment that did not read, and the engine takes their OR in stage P. The route unit's result of the probe gives the valid ways of both route buckets and the way of the route.
+A probe carries the command's key and length. In stage H the hash unit gives the node hash of the command's level, and only the segment that owns that level's stem reads, or the direct level's word. In stage P the match unit takes the command's length in place of the deepest match, so the route hash of the probe comes from the same CRC as that of a lookup. The segments' probe outputs (valid ways of both buckets, the way that holds the stem, its bitmap) are zero in every segment that did not read, and the engine takes their OR in stage P. The route unit's result of the probe gives the valid ways of both route buckets and the way of the route. For a probe of length 1 or more its hit says whether that route is stored, and the default route never answers it. A probe of length 0 gets the default route's valid bit and next hop.
 
 The write op carries the same key and length, so it reaches the same buckets. The entries, banks and ways that it writes are in ``write_o``, which the engine holds steady from the decision until the write op has passed stage R. The engine builds the write in the cycle in which the probe's result arrives and offers the write op from the next cycle.
 
