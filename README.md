@@ -2,7 +2,7 @@
 
 Titania-CMS is a flow-telemetry sketch for the egress side of a data-center switch port. It counts packets or bytes per 128-bit flow key in a count-min sketch with conservative update, reports heavy hitters once per epoch, and swaps between two copies of its counters without stopping the traffic, so the finished epoch can be written to memory and cleared while the next one counts. It is written in SystemVerilog for one 400 MHz clock and targets ASAP7.
 
-The repository also holds the first companion block, a stateful register-array stage for a match-action pipeline, released at version 1.0 and described in its own section below. It is usable alone and shares only the generic wrappers with the sketch.
+The repository also holds two companion blocks, each usable alone and sharing only the generic wrappers with the sketch: a stateful register-array stage for a match-action pipeline, released at version 1.0, and an algorithmic longest-prefix-match lookup with hitless update, complete in RTL and tested but not yet signed off. Each is described in its own section below.
 
 The sketch is at version 1.1. It adds a scan test enable (`test_en_i`) and a layout of every unit to version 1.0. Every figure below was measured on version 1.1, and the measured results have the same values as on version 1.0. Each figure names the make target that measured it.
 
@@ -50,7 +50,7 @@ The behaviour at the ports and registers is specified in `doc/interface.rst`. Th
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build with its top (`CHECK_PAIRS`) |
-| `make test` | Every test of the test lists (`TEST_LISTS`, by default `dv/tests.list` and `dv/salu/tests.list`) in the simulator, in parallel |
+| `make test` | Every test of the test lists (`TEST_LISTS`, by default `dv/tests.list`, `dv/salu/tests.list` and `dv/lpm/tests.list`) in the simulator, in parallel |
 | `make elab` | Synthesis lint of each build: no latch other than the clock-gate cell, no loop, undriven or multiply driven net |
 | `make coverage` | Line, branch and cover-point coverage in Verilator, of the tests named in the coverage document |
 | `make formal` | SymbiYosys proofs of the update core and of the stateful stage at their formal builds' size |
@@ -58,6 +58,7 @@ The behaviour at the ports and registers is specified in `doc/interface.rst`. Th
 | `make ci` | lint, test, elab, coverage, mutants and formal on job slots shared between them, one per core, closing with one `N passed, N failed` line |
 | `make synth` | Synthesis of the full large build for ASAP7 at 2.5 ns, slow corner |
 | `make synth-salu` | Synthesis of the stateful stage's large build for ASAP7 at 2.5 ns, slow corner |
+| `make synth-lpm` | Synthesis of the LPM lookup's large build for ASAP7 at 2.5 ns, slow corner |
 | `make pnr` | Layout and equivalence of the large build's units and of the whole stateful stage, and the gate-level simulation (`make gatesim`) |
 | `make gatesim` | Synthesis of the small builds of the sketch and of the stateful stage, and their netlist runs from unknown state: top-level tests and a reset check of each |
 | `make formal-deep` | The deeper proofs that take too long for `make ci` |
@@ -67,17 +68,20 @@ The test command is `make ci`, which `.ci/run` runs on a clean clone after insta
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one module per file, with the file lists `tcms_large.f`, `tcms_small.f` and `tcms_formal.f`, and those of the stateful stage, `tcms_salu_large.f`, `tcms_salu_small.f` and `tcms_salu_formal.f` |
+| `rtl/` | RTL, one module per file, with the file lists `tcms_large.f`, `tcms_small.f` and `tcms_formal.f`, and those of the stateful stage, `tcms_salu_*.f`, and of the LPM lookup, `tcms_lpm_*.f` |
 | `rtl/salu/` | RTL and packages of the stateful stage |
+| `rtl/lpm/` | RTL and packages of the LPM lookup |
 | `rtl/model/` | Simulation models of the register-file tile and the clock-gate cell |
 | `dv/` | Testbenches (`top`, `core`, `unit`, `common`, `gate`), the reference model (`model`), mutants and test inputs (`tests/cases`) |
 | `dv/salu/` | The stateful stage's reference model, testbenches, test list and mutant table |
+| `dv/lpm/` | The LPM lookup's reference model, testbenches, test list and mutant table |
 | `doc/` | Interface specification, design guide, design review, test plan, coverage, formal proofs, model checking, mutants |
 | `doc/salu/` | The stateful stage's interface specification, design guide, design review and test plan |
+| `doc/lpm/` | The LPM lookup's interface specification, design guide, design review and test plan |
 | `formal/` | SymbiYosys harness, sequential model and properties of the update core |
 | `syn/` | Timing constraints, layout configuration and the layout report reader |
 | `model/` | Murphi models |
-| `sw/` | Register headers of the sketch (`tcms_regs.h`) and of the stateful stage (`tcms_salu_regs.h`) |
+| `sw/` | Register headers of the sketch (`tcms_regs.h`), the stateful stage (`tcms_salu_regs.h`) and the LPM lookup (`tcms_lpm_regs.h`) |
 | `tools/` | Tool commands and notes |
 
 ## Measured results
@@ -212,6 +216,57 @@ The stage has one transaction-level reference model (`dv/salu/model`), written f
 | Gate-level run of the small stage's netlist from unknown state at zero delay (`salu_smoke_small`, `salu_registers_small`, `salu_random_full_small_2`, `salu_random_gaps_small_1`, `salu_bubbles_small`, `salu_reset_traffic_small_1`, and a check that every control output is known after reset, on the netlist and on the RTL) | all six tests pass, every control output known after reset on the netlist and on the RTL | `make gatesim` |
 | Lint and synthesis lint of the large, small and formal builds | clean | `make lint`, `make elab` |
 
+## LPM lookup
+
+The LPM lookup is the second companion block. It finds the longest stored prefix that matches a key and returns that route's 16-bit next hop, at one lookup per clock and a fixed latency of 8 cycles. Routes are inserted, replaced, deleted and found by commands written through APB4, and the block carries them out in its own pipeline slots while lookups keep flowing, so every lookup sees the whole route set either before or after a command. Its top is `tcms_lpm_top`, its ports and registers are specified in `doc/lpm/interface.rst`, its design is described in `doc/lpm/design.rst`, and its review findings are in `doc/lpm/design_review.rst`. It is usable alone and shares only the generic wrappers (RAM, clock gate, pipeline register) with the other blocks.
+
+The block is complete in RTL and tested at the top level, but it is not yet signed off: its coverage, formal proofs, layout and gate-level run have not been done (see the known issues).
+
+```
+ lkp_* ─► input reg ─► hash (I) ─► direct levels 0-3 ─┐
+          ready reg    node CRC     segments x S      ├─► match (P) ─► route table (R, T) ─► rsp_*
+             ▲         per level    (H, N, C)  ───────┘   deepest       tag compare,
+             │                                             level, L,     next hop
+             │                                             route CRC
+ APB4 ◄─► registers ─► engine (probe, write, clear, counts) ◄── probe results (P, T)
+           │
+           └─► irq_o
+```
+
+- Three builds: large (64-bit keys, 16 levels, 16 segments of 2,048 node entries, 16,384 route entries), small (32-bit keys, 8 levels, 4 segments, 4,096 route entries) and formal (12-bit keys, for proofs).
+- Levels of four lengths with a 30-bit bitmap per node: levels 0 to 3 directly indexed, the deeper levels in two-bank hashed segments that each level owns by a range register, and a two-bank hashed route table. All levels are probed in parallel and the route table is read only when a level matched.
+- `INSERT`, `DELETE`, `FIND`, `LOOKUP` and `CLEAR` commands carried out by probe and write ops in the pipeline, with two-bank placement (fewer valid entries, bank 0 on a tie), node allocation and freeing, replace of a stored route, and a full refusal that changes nothing.
+- Hitless update: a command takes at most two lookup slots, after waiting up to `UPDATE_WAIT` cycles for a free one, and completes within 2 `UPDATE_WAIT` + 2L + 8 cycles. `CLEAR` sweeps every tile row in 128 cycles.
+- Range writes checked against the rules of review finding L1, with an assertion that every stem's segment lies inside its level's range.
+- Low power: only the addressed buckets' tiles are enabled, a level that holds no nodes is not read, and 110 clock gates with their own enables sit on the wide pipeline registers. After 16 idle cycles no RAM, register or clock gate is enabled.
+- APB4 registers with commands, results, level ranges, node and route counts, counters of lookups, hits, misses, default answers, commands, full and not-found results, refused range writes and bubbles, an interrupt and a C header in `sw/tcms_lpm_regs.h`.
+
+Each figure is printed by the test named, which fails when its requirement is missed. The tests run under `make test`.
+
+| Figure | Requirement | Measured | Test |
+|---|---|---|---|
+| Lookups per cycle, 1,000,000 lookups of random keys against realistic routes, with 50 route commands | 1, ready low only for engine slots and clears | 0.999900 on both builds: ready low only in the 100 bubbles of the commands, 1.000000 over the other cycles | `lpm_target_throughput_large`, `lpm_target_throughput_small` |
+| Latency of every lookup | one fixed L, at most 16 | 8 for every lookup of every test | every top-level test, printed by `lpm_target_latency_large` and `_small` |
+| Hitless update, an `INSERT` or `DELETE` every 64 cycles under full load, 600 commands | every lookup equal to the model on one side of each command, two slots per changing command, one per other | every lookup equal, checked also in the exact order of entry, and exactly those slots lost (also in `BUBBLES`) | `lpm_target_hitless_large`, `lpm_target_hitless_small` |
+| Command time under full load, `UPDATE_WAIT` of 0, 1, 16 and 255 | within 2W + 2L + 8 (24, 26, 56 and 534 cycles) | 21, 23, 53 and 531 cycles with a write, W + L + 3 without | `lpm_target_command_time_large`, `_small` |
+| `CLEAR` under full load | within R + L + 8 (144 cycles) | 138 cycles, ready low in exactly 128, no bubble | `lpm_review_l2_large`, `_small` |
+| Table sizes, filled | large 16,384 route entries and 16 segments of 2,048 node entries, small 4,096 and 4 of 2,048 | never more stored than these, every segment filled to 99% or more, every full refusal predicted by the model | `lpm_target_tables_routes_*`, `lpm_target_tables_segments_*` |
+| Route table fill at the first full refusal, random routes of one length, the level owning all segments | at least 70% | 76.0% large, 82.7% small | `lpm_target_fill_routes_large`, `_small` |
+| Node fill of one level at the first full refusal, the level owning 8 segments (large) or 2 (small) | at least 70% | 80.9% large, 79.5% small (81.7% with 4 segments, large) | `lpm_target_fill_nodes_large`, `_small`, `lpm_target_fill_nodes_4_large` |
+| RAM reads on the random workload, counted at the RAM wrappers | only the reads of the read rule | equal to the rule (15,257,556 reads on the large run) | `lpm_target_reads_large`, `_small`, and every top-level test at its end |
+| RAM, register and clock-gate enables after 16 idle cycles | none | none | `lpm_target_idle_large`, `_small` |
+
+Synthesis of the large build by `make synth-lpm` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout):
+
+| Figure | Value |
+|---|---|
+| Cells | 87,454 |
+| Register-file tiles | 593 (384 in the segments, 192 in the route table, 17 in the direct levels) |
+| Flip-flops | 6,380 |
+| Clock gates | 110 |
+| Area | 174,717 um², 163,186 of them in the tiles |
+| Setup timing at 2.5 ns | met. Worst slack 494 ps, on the clear-row decode of the level-1 bitmaps, a net of 60 loads that synthesis leaves to layout to buffer. The synthesis estimate with wires, clock tree and port buffers gives a period of 1,039 ps, set by the path from the range registers through a segment's owner select and stem compare. Stage P (deepest level, mask and route CRC), estimated near 2.4 ns in the plan, is shorter than that period by the same estimate, so it was not split |
+
 ## Continuous integration
 
 `.ci/run` installs the packages on a clean clone and runs `make ci`. Its job slots follow the cores that `nproc` reports, so `taskset` limits them as well. The tests, coverage and mutants share the slots, and the proofs hold up to three of them (one on a machine of two or three cores, which then runs the 13 proof tasks one after another). Lint and the synthesis lint run beside them. Work that another check already does is not repeated:
@@ -274,3 +329,11 @@ These are the open points as of this version, each with its reason.
 - The stage's tile rule was extended from router results (violations with an M4 grid line 3, 9 or 21 nm inside a pin edge, none at 15, 27 or 33 nm), not from the rule deck. Its die of 370 um is set by the tile array, and its power figures use default switching activity.
 - One power point of the stage is known and left as it is: the R, M and X records load the whole op for an error, of which only the kind is used. It changes no result and not the idle figure.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
+- The LPM lookup is not signed off. Its coverage, formal proofs, layout, equivalence and gate-level run have not been done, so `make coverage`, `make formal`, `make pnr` and `make gatesim` leave it out. Its formal build is checked by lint, the synthesis lint, the hash and model checks, the engine's unit tests and two random top-level tests only, and its assertions have not been proved.
+- The LPM synthesis figures are from one run of `make synth-lpm` before layout. The worst slack is on a clear-row decode net of 60 loads that synthesis leaves unbuffered, and the period of 1,039 ps is the synthesis estimate, not a timing of a layout.
+- The 32-bit wrap of the LPM counters is not tested in `make test`. It was checked only in a scratch testbench of the register unit, by forcing the counters near the limit.
+- The LPM reference model predicts full refusals with the same placement rule as the specification. Its self-check compares that prediction with an independent bucket count only on the formal build's small geometry. On the large and small builds the prediction is checked against the design's results.
+- Review finding L1 is tested on the large and small builds. On the formal build, whose two segments are too few for the case of the finding, only the refusal part runs in the random tests.
+- Two LPM mutants are waived with their reasons in `dv/lpm/mutants.tsv`: one moves the default route's clear from row 0 to the later rows of the sweep, which no port can see, and one sits in a generate branch that no build elaborates.
+- The LPM testbenches reuse the stateful stage's enable probe as it is, and the top-level testbench's APB master and verdict code repeat the stage's. The hash and match units each build their own CRC matrix with the same two functions.
+- A write to `RANGE_j` with FIRST equal to the number of segments and COUNT 0 is taken, as the specification's rule reads, although it names no segment.
