@@ -26,7 +26,7 @@ TEST_LIST ?= dv/tests.list
 SALU_TEST_LIST := dv/salu/tests.list
 LPM_TEST_LIST := dv/lpm/tests.list
 TEST_LISTS ?= $(if $(filter command line,$(origin TEST_LIST)),$(TEST_LIST),$(TEST_LIST) $(SALU_TEST_LIST) $(LPM_TEST_LIST))
-MUTANT_TABLES ?= dv/mutants/mutants.tsv dv/salu/mutants.tsv
+MUTANT_TABLES ?= dv/mutants/mutants.tsv dv/salu/mutants.tsv dv/lpm/mutants.tsv
 MUTANT_RUNNER := dv/mutants/run_mutants.py
 
 # The proofs take up to three job slots, and one on a machine of two or three cores. Their
