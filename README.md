@@ -291,16 +291,17 @@ The core time of each check (user and system time of the check and all its proce
 | stateful stage's test and mutants | none | about 580 s: 448 to 454 s for its 85 test runs with the concurrent copies of its proofs bound (two of them Verilator runs with their builds, which `make ci` leaves to coverage) and 122 s for its 38 mutants with the runs of their named tests. Its lint and synthesis lint are in the rows above | the runners' core time of `make test TEST_LIST=dv/salu/tests.list JOBS=3` and of `make mutants MUTANT_TABLES=dv/salu/mutants.tsv JOBS=2` |
 | stateful stage's coverage | none | 204 to 256 s for its eight tests with their builds, merge and annotation (236 s in a run of `make ci JOBS=4`) | the core time that `make coverage` prints for the stage |
 | stateful stage's proofs | none | 516 s for its seven tasks | `make formal FORMAL_TASKS= FORMAL_JOBS=1`, which runs the stage's tasks alone |
-| Total | about 24,000 s (400 minutes) | about 8,900 s (148 minutes), with the stage's 1,330 s | |
+| LPM lookup's test and mutants | none | about 780 s: 680 s for its 105 test runs (five of them Verilator runs with their builds, which `make test` runs itself because the lookup has no coverage run yet) and 104 s for its 30 mutants with the runs of their named tests. Its lint and synthesis lint are in the rows above | the runners' core time of each run, added up from the 6-core run of `.ci/run` below |
+| Total | about 24,000 s (400 minutes) | about 9,700 s (162 minutes), with the stage's 1,330 s and the lookup's 780 s | |
 
-Full runs of `.ci/run` on clean clones with an empty HOME, on the code of this version, measured the wall times below on this 8-core machine (the whole script under `/usr/bin/time`, package installation included). The 6-core and 2-core runs started at the same time on disjoint cores, and the 2-core run went on alone after the 6-core run ended. After them only documents and the mutant draw script changed. CI does not run the draw script, and it was checked to draw the same rows for both blocks as before. The wall times of version 1.1 without the stage's sign-off checks are kept in the second column: that 2-core run took longer although it had less to do, so the wall time depends on the machine's state as much as on the checks.
+Full runs of `.ci/run` on clean clones with an empty HOME measured the wall times below on this 8-core machine (the whole script under `/usr/bin/time`, package installation included). The runs with the LPM lookup started about two minutes apart on disjoint cores, and the 2-core run went on alone after the 6-core run ended. After them only the README changed. The earlier columns are kept: the run of version 1.1 had neither the stage's sign-off checks nor the lookup, and the run at the stage's release had no lookup. The 2-core run took less time now than at the stage's release although it had more to do, so the wall time depends on the machine's state as much as on the checks.
 
-| Full `.ci/run` | Wall time of version 1.1 | Wall time now | Result now |
-|---|---|---|---|
-| 6 cores (`taskset -c 2-7 bash .ci/run`) | 1,600 s (27 minutes) | 1,193 s (20 minutes) | 294 passed, 0 failed |
-| 2 cores (`taskset -c 0,1 bash .ci/run`) | 4,529 s (75 minutes) | 3,134 s (52 minutes) | 294 passed, 0 failed |
+| Full `.ci/run` | Wall time of version 1.1 | Wall time at the stage's release | Wall time with the LPM lookup | Result with the LPM lookup |
+|---|---|---|---|---|
+| 6 cores (`taskset -c 2-7 bash .ci/run`) | 1,600 s (27 minutes) | 1,193 s (20 minutes) | 1,155 s (19 minutes), 1,151 s of `make ci` | 399 passed, 0 failed |
+| 2 cores (`taskset -c 0,1 bash .ci/run`) | 4,529 s (75 minutes) | 3,134 s (52 minutes) | 2,966 s (49 minutes), 2,963 s of `make ci` | 399 passed, 0 failed |
 
-On two cores the proofs took 1,541 s on their one job slot (941 s for the update core, 489 s for the stage's order tasks and 111 s for its progress, RAM and ready tasks), and coverage ended last, at 3,130 s of `make ci`.
+On two cores in the run with the LPM lookup the tests ended at 1,983 s, the proofs took 1,234 s on their one job slot, and coverage ended last, at 2,962 s of `make ci`. The lookup's million-lookup targets take under half a minute each in the simulator, so they run on both builds in `make test` and no longer target was needed.
 
 ## Known issues
 
@@ -319,7 +320,7 @@ These are the open points as of this version, each with its reason.
 - The interface does not give the cycle in which `STATUS.ACTIVE_COPY` changes after a marker, or what a change of `CTRL.TICK_EN` within the three cycles between a tick edge and its request does. The tests avoid both.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`, and `make ci` leaves that run to coverage. `make coverage` builds and runs the rest of its tests in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
-- The 2-core run of `.ci/run` took 52 minutes against the limit of 100 on this machine's cores, and 75 minutes for less work in an earlier run. A machine with slower or busier cores comes closer to the limit, and each check added to CI adds to that time.
+- The 2-core run of `.ci/run` took 49 minutes against the limit of 100 on this machine's cores, 52 minutes for less work at the stage's release and 75 minutes for still less in an earlier run. A machine with slower or busier cores comes closer to the limit, and each check added to CI adds to that time. The LPM lookup's coverage and proofs, still to come, will add to it.
 - Coverage runs 28 chosen tests, so a change to the RTL or the tests can leave a point that only a left-out test reaches, which then fails `make coverage` until that test is added to its list. `RequestsTogether_C` is reached by one test only (`top_swap_sources`).
 - The stage's order proof reaches depth 19 with free input, against the aim of 22, which a dependence at distance 4 needs, and of 20 for a write-combined run of three requests. Two attempts at depth 22 did not finish (free input with bitwuzla, yices and ABC's `bmc3`, where step 19 took over 4 minutes; and runs restricted to two or three requests, one action and narrow indices, which did not finish steps 18 to 20). Its window therefore holds dependences at distance 1 only, and dependences at distances 2 to 4, write combining and the history register are checked in simulation only, by the directed tests of review finding S2 and by the same model check bound to every test. The stage's deep tasks of `make formal-deep` have not been run to completion.
 - The stage's proofs restrict their stimulus: operands, constants and write data come from 3 bits, base, CPU address and fill count from 0 to 15, `CPU_WAIT` from 0 to 3 (so its reset value of 16 is not proved), and reset comes only in step 0. The sequential model uses the stage's own ALU and result modules, which only the datapath testbench checks against the independent reference model. The array is compared through CPU reads only, and the counters and interrupts are not compared. The proofs read internal signal names, so renaming them breaks the proofs. The large and small builds are covered by the same properties in simulation only.
