@@ -24,38 +24,12 @@ module tcms_lpm_hash
   localparam int unsigned SegmentBitsLsb = Banks * SegmentBucketWidth;
   localparam int unsigned NodeHashWidth = SegmentBitsLsb + SegmentWidth;
 
-  typedef logic [HashInputWidth-1:0] message_t;
   typedef logic [NodeHashWidth-1:0] node_hash_t;
-  typedef logic [NodeHashWidth-1:0][HashInputWidth-1:0] crc_matrix_t;
   typedef level_hash_t [HashedLevels-1:0] hashed_levels_t;
 
-  // Clock the reflected CRC register over the message, bit 0 first
-  function automatic crc_t crc_shift(crc_t start, message_t message);
-    crc_t crc;
-    crc = start;
-    for (int unsigned bit_index = 0; bit_index < HashInputWidth; bit_index++) begin
-      crc = (crc >> 1) ^ (((crc[0] ^ message[bit_index]) == 1'b1) ? NodePoly : '0);
-    end
-    return crc;
-  endfunction
-
-  // Hash bits as a linear function of the message, register started at zero
-  function automatic crc_matrix_t crc_matrix();
-    crc_matrix_t matrix;
-    crc_t column;
-    matrix = '0;
-    for (int unsigned message_bit = 0; message_bit < HashInputWidth; message_bit++) begin
-      column = crc_shift('0, message_t'(1) << message_bit);
-      for (int unsigned hash_bit = 0; hash_bit < NodeHashWidth; hash_bit++) begin
-        matrix[hash_bit][message_bit] = column[hash_bit];
-      end
-    end
-    return matrix;
-  endfunction
-
-  // Hash of the zero message, from the start value and the final inversion
-  localparam crc_t ZeroHash = crc_shift(CrcInit, '0) ^ CrcFinal;
-  localparam crc_matrix_t CrcMatrix = crc_matrix();
+  // CRC terms of the message bits and of the zero message
+  localparam crc_matrix_t CrcMatrix = crc_matrix(NodePoly);
+  localparam crc_t ZeroHash = crc_zero(NodePoly);
 
   logic           hash_en;
   logic           hash_clk;
@@ -66,10 +40,10 @@ module tcms_lpm_hash
   for (genvar level = DirectLevels; level < Levels; level++) begin : g_level
     localparam key_t StemMask = key_mask('1, length_t'(LevelSpan * level));
 
-    message_t   message;
+    hash_message_t message;
     node_hash_t node_hash;
-    segment_t   segment_bits;
-    segment_t   segment_mask;
+    segment_t segment_bits;
+    segment_t segment_mask;
 
     // Append the level byte to the stem
     assign message = {ByteWidth'(level), KeyFieldWidth'(op_i.key & StemMask)};

@@ -25,9 +25,7 @@ module tcms_lpm_match
   localparam int unsigned KeyFieldWidth = ByteWidth * KeyBytes;
   localparam int unsigned RouteHashWidth = Banks * RouteBucketWidth;
 
-  typedef logic [HashInputWidth-1:0] message_t;
   typedef logic [RouteHashWidth-1:0] route_crc_t;
-  typedef logic [RouteHashWidth-1:0][HashInputWidth-1:0] crc_matrix_t;
 
   // Route request behind its kind
   typedef struct packed {
@@ -38,30 +36,6 @@ module tcms_lpm_match
     length_t        length;
     default_route_t default_route;
   } req_fields_t;
-
-  // Clock the reflected CRC register over the message, bit 0 first
-  function automatic crc_t crc_shift(crc_t start, message_t message);
-    crc_t crc;
-    crc = start;
-    for (int unsigned bit_index = 0; bit_index < HashInputWidth; bit_index++) begin
-      crc = (crc >> 1) ^ (((crc[0] ^ message[bit_index]) == 1'b1) ? RoutePoly : '0);
-    end
-    return crc;
-  endfunction
-
-  // Hash bits as a linear function of the message, register started at zero
-  function automatic crc_matrix_t crc_matrix();
-    crc_matrix_t matrix;
-    crc_t column;
-    matrix = '0;
-    for (int unsigned message_bit = 0; message_bit < HashInputWidth; message_bit++) begin
-      column = crc_shift('0, message_t'(1) << message_bit);
-      for (int unsigned hash_bit = 0; hash_bit < RouteHashWidth; hash_bit++) begin
-        matrix[hash_bit][message_bit] = column[hash_bit];
-      end
-    end
-    return matrix;
-  endfunction
 
   // Nibble bits within the length at each offset, top bit first
   function automatic logic [NibbleWidth-1:0] offset_fill(offset_t offset);
@@ -75,39 +49,39 @@ module tcms_lpm_match
     return fill;
   endfunction
 
-  // Hash of the zero message, from the start value and the final inversion
-  localparam crc_t ZeroHash = crc_shift(CrcInit, '0) ^ CrcFinal;
-  localparam crc_matrix_t CrcMatrix = crc_matrix();
+  // CRC terms of the message bits and of the zero message
+  localparam crc_matrix_t CrcMatrix = crc_matrix(RoutePoly);
+  localparam crc_t ZeroHash = crc_zero(RoutePoly);
 
   // Level results
-  logic        [     Levels-1:0]             level_hit;
-  offset_t     [     Levels-1:0]             level_offset;
-  logic        [     Levels-1:0]             level_deeper;
-  logic        [     Levels-1:0]             level_deepest;
-  length_t     [     Levels-1:0]             level_length;
+  logic          [     Levels-1:0]             level_hit;
+  offset_t       [     Levels-1:0]             level_offset;
+  logic          [     Levels-1:0]             level_deeper;
+  logic          [     Levels-1:0]             level_deepest;
+  length_t       [     Levels-1:0]             level_length;
 
   // Deepest match
-  logic        [LengthWidth-1:0][Levels-1:0] length_terms;
-  length_t                                   matched_length;
-  logic                                      matched;
-  key_t                                      lookup_mask;
-  key_t                                      command_mask;
+  logic          [LengthWidth-1:0][Levels-1:0] length_terms;
+  length_t                                     matched_length;
+  logic                                        matched;
+  key_t                                        lookup_mask;
+  key_t                                        command_mask;
 
   // Route tag
-  logic                                      op_valid;
-  logic                                      is_lookup;
-  logic                                      routed;
-  key_t                                      mask;
-  key_t                                      prefix;
-  length_t                                   length;
-  message_t                                  message;
-  route_crc_t                                route_crc;
+  logic                                        op_valid;
+  logic                                        is_lookup;
+  logic                                        routed;
+  key_t                                        mask;
+  key_t                                        prefix;
+  length_t                                     length;
+  hash_message_t                               message;
+  route_crc_t                                  route_crc;
 
   // Stage R register
-  req_fields_t                               fields_d;
-  req_fields_t                               fields_q;
-  op_kind_e                                  kind_q;
-  logic                                      req_clk;
+  req_fields_t                                 fields_d;
+  req_fields_t                                 fields_q;
+  op_kind_e                                    kind_q;
+  logic                                        req_clk;
 
   assign op_valid = op_p_i.kind != OP_NONE;
 

@@ -83,6 +83,8 @@ package tcms_lpm_pkg;
   typedef logic [RouteWayWidth-1:0] route_way_t;
   typedef logic [RowWidth-1:0] row_t;
   typedef logic [CrcWidth-1:0] crc_t;
+  typedef logic [HashInputWidth-1:0] hash_message_t;
+  typedef logic [CrcWidth-1:0][HashInputWidth-1:0] crc_matrix_t;
   typedef logic [UpdateWaitWidth-1:0] update_wait_t;
   typedef logic [NodeCountWidth-1:0] node_count_t;
   typedef logic [SegmentCountWidth-1:0] segment_count_t;
@@ -289,6 +291,35 @@ package tcms_lpm_pkg;
     bits  = int'(offset) + 1;
     value = int'(nibble) >> (NibbleWidth - bits);
     return (1 << bits) - 2 + value;
+  endfunction
+
+  // Clock a reflected CRC register over a hash message, bit 0 first
+  function automatic crc_t crc_shift(crc_t start, hash_message_t message, crc_t poly);
+    crc_t crc;
+    crc = start;
+    for (int unsigned bit_index = 0; bit_index < HashInputWidth; bit_index++) begin
+      crc = (crc >> 1) ^ (((crc[0] ^ message[bit_index]) == 1'b1) ? poly : '0);
+    end
+    return crc;
+  endfunction
+
+  // CRC bits as a linear function of the message, register started at zero
+  function automatic crc_matrix_t crc_matrix(crc_t poly);
+    crc_matrix_t matrix;
+    crc_t column;
+    matrix = '0;
+    for (int unsigned message_bit = 0; message_bit < HashInputWidth; message_bit++) begin
+      column = crc_shift('0, hash_message_t'(1) << message_bit, poly);
+      for (int unsigned crc_bit = 0; crc_bit < CrcWidth; crc_bit++) begin
+        matrix[crc_bit][message_bit] = column[crc_bit];
+      end
+    end
+    return matrix;
+  endfunction
+
+  // CRC of the zero message, from the start value and the final inversion
+  function automatic crc_t crc_zero(crc_t poly);
+    return crc_shift(CrcInit, '0, poly) ^ CrcFinal;
   endfunction
 
 endpackage
