@@ -260,12 +260,12 @@ Synthesis of the large build by `make synth-lpm` (2.5 ns clock, ASAP7 slow corne
 
 | Figure | Value |
 |---|---|
-| Cells | 87,454 |
+| Cells | 86,702 |
 | Register-file tiles | 593 (384 in the segments, 192 in the route table, 17 in the direct levels) |
-| Flip-flops | 6,380 |
+| Flip-flops | 6,382 |
 | Clock gates | 110 |
-| Area | 174,717 um², 163,186 of them in the tiles |
-| Setup timing at 2.5 ns | met. Worst slack 494 ps, on the clear-row decode of the level-1 bitmaps, a net of 60 loads that synthesis leaves to layout to buffer. The synthesis estimate with wires, clock tree and port buffers gives a period of 1,039 ps, set by the path from the range registers through a segment's owner select and stem compare. Stage P (deepest level, mask and route CRC), estimated near 2.4 ns in the plan, is shorter than that period by the same estimate, so it was not split |
+| Area | 174,677 um², 163,186 of them in the tiles |
+| Setup timing at 2.5 ns | met. Worst slack 273 ps, on the clear-row decode of the level-1 bitmaps, a net of 52 loads that synthesis leaves to layout to buffer. The synthesis estimate with wires, clock tree and port buffers gives a period of 1,036 ps, set by the path from the range registers through a segment's owner select and stem compare. Stage P (deepest level, mask and route CRC), estimated near 2.4 ns in the plan, is shorter than that period by the same estimate, so it was not split |
 
 ## Continuous integration
 
@@ -294,11 +294,11 @@ The core time of each check (user and system time of the check and all its proce
 | LPM lookup's test and mutants | none | about 780 s: 680 s for its 105 test runs (five of them Verilator runs with their builds, which `make test` runs itself because the lookup has no coverage run yet) and 104 s for its 30 mutants with the runs of their named tests. Its lint and synthesis lint are in the rows above | the runners' core time of each run, added up from the 6-core run of `.ci/run` below |
 | Total | about 24,000 s (400 minutes) | about 9,700 s (162 minutes), with the stage's 1,330 s and the lookup's 780 s | |
 
-Full runs of `.ci/run` on clean clones with an empty HOME measured the wall times below on this 8-core machine (the whole script under `/usr/bin/time`, package installation included). The runs with the LPM lookup started about two minutes apart on disjoint cores, and the 2-core run went on alone after the 6-core run ended. After them only the README changed. The earlier columns are kept: the run of version 1.1 had neither the stage's sign-off checks nor the lookup, and the run at the stage's release had no lookup. The 2-core run took less time now than at the stage's release although it had more to do, so the wall time depends on the machine's state as much as on the checks.
+Full runs of `.ci/run` on clean clones with an empty HOME measured the wall times below on this 8-core machine (the whole script under `/usr/bin/time`, package installation included). The first pair of runs with the LPM lookup started about two minutes apart on disjoint cores, and the 2-core run went on alone after the 6-core run ended. After that pair, the CRC functions of the lookup's hash and match units moved into its package and two of its mutant rows were redrawn, and a second 6-core run, alone on the machine, passed on that final code. After it only the README changed. The earlier columns are kept: the run of version 1.1 had neither the stage's sign-off checks nor the lookup, and the run at the stage's release had no lookup. The 2-core run took less time now than at the stage's release although it had more to do, so the wall time depends on the machine's state as much as on the checks.
 
 | Full `.ci/run` | Wall time of version 1.1 | Wall time at the stage's release | Wall time with the LPM lookup | Result with the LPM lookup |
 |---|---|---|---|---|
-| 6 cores (`taskset -c 2-7 bash .ci/run`) | 1,600 s (27 minutes) | 1,193 s (20 minutes) | 1,155 s (19 minutes), 1,151 s of `make ci` | 399 passed, 0 failed |
+| 6 cores (`taskset -c 2-7 bash .ci/run`) | 1,600 s (27 minutes) | 1,193 s (20 minutes) | 1,155 s (19 minutes), 1,151 s of `make ci`; on the final code 979 s (16 minutes), 975 s of `make ci` | 399 passed, 0 failed, both runs |
 | 2 cores (`taskset -c 0,1 bash .ci/run`) | 4,529 s (75 minutes) | 3,134 s (52 minutes) | 2,966 s (49 minutes), 2,963 s of `make ci` | 399 passed, 0 failed |
 
 On two cores in the run with the LPM lookup the tests ended at 1,983 s, the proofs took 1,234 s on their one job slot, and coverage ended last, at 2,962 s of `make ci`. The lookup's million-lookup targets take under half a minute each in the simulator, so they run on both builds in `make test` and no longer target was needed.
@@ -331,10 +331,10 @@ These are the open points as of this version, each with its reason.
 - One power point of the stage is known and left as it is: the R, M and X records load the whole op for an error, of which only the kind is used. It changes no result and not the idle figure.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
 - The LPM lookup is not signed off. Its coverage, formal proofs, layout, equivalence and gate-level run have not been done, so `make coverage`, `make formal`, `make pnr` and `make gatesim` leave it out. Its formal build is checked by lint, the synthesis lint, the hash and model checks, the engine's unit tests and two random top-level tests only, and its assertions have not been proved.
-- The LPM synthesis figures are from one run of `make synth-lpm` before layout. The worst slack is on a clear-row decode net of 60 loads that synthesis leaves unbuffered, and the period of 1,039 ps is the synthesis estimate, not a timing of a layout.
+- The LPM synthesis figures are from one run of `make synth-lpm` before layout. The worst slack is on a clear-row decode net of 52 loads that synthesis leaves unbuffered, and the period of 1,036 ps is the synthesis estimate, not a timing of a layout.
 - The 32-bit wrap of the LPM counters is not tested in `make test`. It was checked only in a scratch testbench of the register unit, by forcing the counters near the limit.
 - The LPM reference model predicts full refusals with the same placement rule as the specification. Its self-check compares that prediction with an independent bucket count only on the formal build's small geometry. On the large and small builds the prediction is checked against the design's results.
 - Review finding L1 is tested on the large and small builds. On the formal build, whose two segments are too few for the case of the finding, only the refusal part runs in the random tests.
 - Two LPM mutants are waived with their reasons in `dv/lpm/mutants.tsv`: one moves the default route's clear from row 0 to the later rows of the sweep, which no port can see, and one sits in a generate branch that no build elaborates.
-- The LPM testbenches reuse the stateful stage's enable probe as it is, and the top-level testbench's APB master and verdict code repeat the stage's. The hash and match units each build their own CRC matrix with the same two functions.
+- The LPM testbenches reuse the stateful stage's enable probe as it is, and the top-level testbench's APB master and verdict code repeat the stage's. The engine's bucket fill and free-way functions for route and node buckets differ only in width.
 - A write to `RANGE_j` with FIRST equal to the number of segments and COUNT 0 is taken, as the specification's rule reads, although it names no segment.
