@@ -64,6 +64,8 @@ module tcms_bank_ctrl
   counter_t   [      NumRows-1:0][BanksPerRow-1:0][1:0] bank_drain_rdata;
 
   logic                                                 clearing_q;
+  logic                                                 sweep_q;
+  logic                                                 sweep_last;
   logic       [   ClearWidth-1:0]                       clear_addr_q;
   logic       [TileAddrWidth-1:0]                       clear_addr;
 
@@ -85,16 +87,22 @@ module tcms_bank_ctrl
 
   assign shadow_copy = !active_copy_i;
 
-  // Sweep every tile word after reset
+  // Sweep every tile word after reset, from the first edge after its release.
+  // The tile clear is a write enable, so a sweep held at word 0 in reset
+  // would write every tile on every edge while the clock runs.
+  assign sweep_last  = clear_addr_q == ClearWidth'(ClearWords - 1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clearing_q   <= 1'b1;
+      sweep_q      <= 1'b0;
       clear_addr_q <= '0;
-    end else if (clearing_q) begin
-      if (clear_addr_q == ClearWidth'(ClearWords - 1)) begin
-        clearing_q <= 1'b0;
-      end
+    end else if (sweep_q) begin
+      clearing_q   <= !sweep_last;
+      sweep_q      <= !sweep_last;
       clear_addr_q <= clear_addr_q + 1'b1;
+    end else if (clearing_q) begin
+      sweep_q <= 1'b1;
     end
   end
 
@@ -249,7 +257,7 @@ module tcms_bank_ctrl
           .drain_write_i     (drain_write),
           .drain_write_pair_i(drain_wr_i.pair),
           .drain_write_mask_i(drain_wr_i.mask[Lane]),
-          .clear_i           (clearing_q),
+          .clear_i           (sweep_q),
           .clear_addr_i      (clear_addr)
       );
 
@@ -399,6 +407,12 @@ module tcms_bank_ctrl
       DrainWriteRange_A,
       drain_wr_i.valid |-> int'(drain_wr_i.row) < NumRows && int'(drain_wr_i.group) < BankGroups)
   `TCMS_ASSERT(DrainNotClearing_A, drain_rd_i.valid || drain_wr_i.valid |-> !clearing_q)
+
+  // Reset clear
+  `TCMS_ASSERT(SweepInClear_A, sweep_q |-> clearing_q)
+  `TCMS_ASSERT(SweepStarts_A, clearing_q && !sweep_q |=> sweep_q)
+  `TCMS_ASSERT(SweepFromZero_A, clearing_q && !sweep_q |-> clear_addr_q == '0)
+  `TCMS_ASSERT_KNOWN(SweepKnown_A, sweep_q)
   `TCMS_ASSERT(
       TouchClearRange_A,
       touch_clr_i |-> int'(touch_clr_row_i) < NumRows && int'(touch_clr_region_i) < RegionsPerRow)
