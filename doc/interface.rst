@@ -272,11 +272,11 @@ A swap is requested by any of these sources:
 
 * the epoch timer, when ``CTRL.TIMER_EN`` and ``CTRL.ENABLE`` are 1;
 * a write of 1 to ``CMD.SWAP``;
-* a rising edge of ``epoch_tick_i`` while ``CTRL.TICK_EN`` is 1. The tick is synchronized with two flops. It must stay high for at least two clock cycles and low for at least two clock cycles between edges, and a swap is requested about three cycles after the edge. A tick that is high when the reset ends makes no edge until it has been low.
+* a rising edge of ``epoch_tick_i`` while ``CTRL.TICK_EN`` is 1. The tick is synchronized with two flops. It must stay high for at least two clock cycles and low for at least two clock cycles between edges, and a swap is requested about three cycles after the edge. A tick that is high when the reset ends makes no edge until it has been low. A change of ``CTRL.TICK_EN`` in the three cycles after an edge may or may not drop that edge's request.
 
 Requests from several sources in one cycle make one swap. The timer counts clock cycles while ``CTRL.ENABLE`` and ``CTRL.TIMER_EN`` are both 1, and holds its count otherwise. It restarts from 0 when a swap marker is taken and when it raises a request, and it raises a request when it has counted ``PERIOD`` cycles. ``PERIOD`` holds a value from 40,000 to 20,000,000 cycles (100 us to 50 ms at 400 MHz). A write outside that range stores the nearest limit. A new ``PERIOD`` applies at once to the running count, so a count already at or past it raises a request in the next cycle in which the timer runs.
 
-A swap is in progress from the cycle its marker is taken through the cycle in which its drain receives its last write response, and until its marker has passed the reporter. A request that arrives after a swap has been requested but before its marker is taken merges into that swap and is not counted. A request that arrives while a swap is in progress, or during the memory clear after reset, is held. It sets ``STATUS.HELD`` and ``INT_STATUS.SWAP_HELD`` and increments ``HELD_SWAPS``. Further requests while a swap is held merge into it and increment ``HELD_SWAPS`` too. Requests from several sources in one cycle count once. The held swap starts in the cycle after the swap in progress ends.
+A swap is in progress from the cycle its marker is taken through the cycle in which its drain receives its last write response. Its drain starts once every update accepted before the marker has been applied. Updates need room in the report queue, so while ``m_axis_tready_i`` keeps that queue full, the drain does not start. A request that arrives after a swap has been requested but before its marker is taken merges into that swap and is not counted. A request that arrives while a swap is in progress, other than in the cycle in which that swap ends, or during the memory clear after reset, is held. It sets ``STATUS.HELD`` and ``INT_STATUS.SWAP_HELD`` and increments ``HELD_SWAPS``. Further requests while a swap is held merge into it and increment ``HELD_SWAPS`` too. Requests from several sources in one cycle count once. The held swap starts in the cycle after the swap in progress ends.
 
 The marker
 ----------
@@ -289,7 +289,7 @@ Epoch configuration
 The key mask, ``MODE``, the four seeds and ``THRESHOLD`` form the epoch configuration. You write them into pending registers, which read back what you wrote. The values in use change only as one set:
 
 * When a marker is taken and ``CMD.APPLY`` has been written since the last marker, the whole pending set becomes the configuration of the new epoch, and ``STATUS.APPLY_PENDING`` clears. Without ``CMD.APPLY`` the new epoch keeps the current configuration. This lets you write several registers without a swap splitting them.
-* When you write ``CMD.APPLY`` while ``CTRL.ENABLE`` is 0, the block is idle and the active copy has counted no update since it was last cleared, the pending set takes effect at once and ``STATUS.APPLY_PENDING`` reads 0 afterwards, also where an earlier ``CMD.APPLY`` was still pending.
+* When you write ``CMD.APPLY`` while ``CTRL.ENABLE`` is 0, the block is idle and the active copy has counted no update since it was last cleared, the pending set takes effect at once and ``STATUS.APPLY_PENDING`` reads 0 afterwards, also where an earlier ``CMD.APPLY`` was still pending. Because the active copy then holds no update of this epoch, the epoch is counted under one configuration, as if the set had taken effect at its marker.
 
 A write to a pending register, or to ``CMD.APPLY``, in the same cycle as a marker is taken belongs to the next marker. After reset the configuration in use is the reset value of the pending registers: all mask bits set, packet mode, seeds 0 and threshold 0 (no reports).
 
@@ -347,7 +347,7 @@ The APB4 slave is 32 bits wide with 12 address bits. It completes every transfer
      - ``BUILD``
      - RO
      - see fields
-     - ``[3:0]`` lanes, ``[7:4]`` rows, ``[12:8]`` index bits per row, ``[31:16]`` version (1)
+     - ``[3:0]`` lanes, ``[7:4]`` rows, ``[12:8]`` index bits per row, ``[31:16]`` major version (1)
    * - 0x008
      - ``CTRL``
      - RW
@@ -362,7 +362,7 @@ The APB4 slave is 32 bits wide with 12 address bits. It completes every transfer
      - ``STATUS``
      - RO
      - see fields
-     - ``[0]`` CLEARING, ``[1]`` SWAP_BUSY (a swap is in progress), ``[2]`` DRAINING, ``[3]`` HELD, ``[4]`` APPLY_PENDING, ``[5]`` IMAGE_BAD (last finished drain), ``[6]`` IDLE, ``[7]`` ACTIVE_COPY
+     - ``[0]`` CLEARING, ``[1]`` SWAP_BUSY (a swap is in progress), ``[2]`` DRAINING, ``[3]`` HELD, ``[4]`` APPLY_PENDING, ``[5]`` IMAGE_BAD (last finished drain), ``[6]`` IDLE, ``[7]`` ACTIVE_COPY (0 after reset, toggles at every swap, after its marker and before its drain starts)
    * - 0x014
      - ``INT_STATUS``
      - RW1C
@@ -464,7 +464,7 @@ The APB4 slave is 32 bits wide with 12 address bits. It completes every transfer
      - 0
      - Write responses other than OKAY
 
-Counters marked RC are 32 bits, wrap around, and are cleared by a write of any value. ``irq_o`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. ``STATUS.IDLE`` is 1 when no update is in the block, no swap is in progress and the clear has finished. An update is in the block from the cycle after its acceptance until its report, if it has one, has been transferred on ``m_axis``, so a read whose access phase falls in the acceptance cycle itself can still show ``IDLE`` as 1. This keeps ``s_axis_tvalid_i`` out of the read data path. The block is idle, for ``CMD.APPLY``, exactly when ``STATUS.IDLE`` is 1.
+Counters marked RC are 32 bits, wrap around, and are cleared by a write of any value. ``UPDATES`` and ``STALL_CYCLES`` count an acceptance or a stall in its own cycle. ``irq_o`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. ``STATUS.IDLE`` is 1 when no update is in the block, no swap is in progress and the clear has finished. An update is in the block from the cycle after its acceptance until its report, if it has one, has been transferred on ``m_axis``, so a read whose access phase falls in the acceptance cycle itself can still show ``IDLE`` as 1. This keeps ``s_axis_tvalid_i`` out of the read data path. The block is idle, for ``CMD.APPLY``, exactly when ``STATUS.IDLE`` is 1.
 
 The register header for software is ``sw/tcms_regs.h``.
 
@@ -495,7 +495,7 @@ Where requests meet
    * - A swap request while a swap is in progress or held
      - Held, counted in ``HELD_SWAPS``, merged with any held swap
    * - Drain end and a new request in one cycle
-     - The request starts a swap at once
+     - The request starts a swap at once and is not counted
    * - A write to a pending register or ``CMD.APPLY`` in the cycle a marker is taken
      - Takes effect at the next marker
    * - A write to an RC counter in a cycle in which it would increment

@@ -320,7 +320,7 @@ A request makes no access when its program is disabled or when its index is outs
 Program changes
 ---------------
 
-You write a program into the staging registers (``STAGE_*``) and then write ``CMD`` with ``OP = APPLY`` and ``PROG`` set to the program's number. The APB access cycle of that write is the boundary. Requests accepted up to and including that cycle use the old fields of the program, and requests accepted after it use the new ones. The staging registers keep their values, so you can apply one set to several programs.
+You write a program into the staging registers (``STAGE_*``) and then write ``CMD`` with ``OP = APPLY`` and ``PROG`` set to the program's number. An accepted ``APPLY`` copies every staging register into the program's active fields. The APB access cycle of that write is the boundary. Requests accepted up to and including that cycle use the old fields of the program, and requests accepted after it use the new ones. The staging registers keep their values, so you can apply one set to several programs.
 
 ``APPLY`` is refused, with ``pslverr_o`` high in its access phase, when ``PROG`` names no program of the build, or when ``STAGE_REGION.ENABLE`` is 1 and any of these holds:
 

@@ -24,7 +24,7 @@ The sketch is at version 1.1. It adds a scan test enable (`test_en_i`) and a lay
 - Conservative update with saturation at 2^32-1. Counters, estimates, reports and drained images equal the sequential application of the accepted updates, lane 0 first.
 - One CRC-32 per row with its own standard polynomial and seed. Row 0 equals zlib's `crc32`.
 - Hazard scoreboard with folds of identical index tuples, forwarding from the commit stages and a four-way write-back cache in front of every bank.
-- Double-buffered counters with a hitless swap from a timer, a register command or an external tick, held and merged swaps, and a drain over a 128-bit AXI4 master in 16-beat bursts that clears the copy and skips regions that no update touched.
+- Double-buffered counters with a hitless swap from a timer, a register command or an external tick, held and merged swaps, and a drain over a 128-bit AXI4 master in 16-beat bursts that clears the copy, and skips the reads and clears of regions that no update touched.
 - Heavy-hitter reports over AXI4-Stream with a 64-entry per-epoch filter that replaces its oldest entry when full, so no first report is lost.
 - APB4 registers with a staged epoch configuration (`CMD.APPLY`), interrupt and counters, and a C header in `sw/tcms_regs.h`.
 - Low power: the wide register groups and the queue storage run on gated clocks (482 ASAP7 clock gates in the large build), every gated register keeps its own enable, the report FIFO sits in register-file tiles and the key FIFO is sized to the keys the pipeline can hold.
@@ -317,7 +317,6 @@ These are the open points as of this version, each with its reason.
 - Hash rows 2 and 3 (CRC-32K and CRC-32Q in the reflected form of the specification) are checked only against the project's own implementations, because no standard check values exist for those forms. Rows 0 and 1 are checked against zlib and the standard CRC-32C check value.
 - The top-level testbench ends a swap at its drain's last write response and does not follow the marker through the reporter, which the ports do not show. It also takes the first cycle with `s_axis_tready_o` low after a request as the marker's cycle, so the tests that check that cycle keep the queues from filling around it.
 - A write that clears `REPORTS` or `FOLDS` in the cycle in which a report is queued or a fold is made is not checked, because that cycle is not visible at the ports. The 32-bit wrap of the RC counters is checked in the register unit test only, by forcing the counter near its limit.
-- The interface does not give the cycle in which `STATUS.ACTIVE_COPY` changes after a marker, or what a change of `CTRL.TICK_EN` within the three cycles between a tick edge and its request does. The tests avoid both.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`, and `make ci` leaves that run to coverage. `make coverage` builds and runs the rest of its tests in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
 - The 2-core run of `.ci/run` took 49 minutes against the limit of 100 on this machine's cores, 52 minutes for less work at the stage's release and 75 minutes for still less in an earlier run. A machine with slower or busier cores comes closer to the limit, and each check added to CI adds to that time. The LPM lookup's coverage and proofs, still to come, will add to it.
