@@ -196,6 +196,11 @@ Reset
    * - An APB transfer whose setup phase falls in the first cycle after reset
      - ``top_reset_traffic``, ``top_apb_regs``
      - ``ApbFirstCycle_C``
+   * - No RAM access and no pipeline register or clock-gate enable while ``rst_ni`` is held low with the clock running, from power-up with every valid, select and tick input low, in mid-traffic during a drain with reports queued, and with updates offered on every lane, APB writes and reads, tick edges and every ready high. No update or register transfer is accepted in reset, and the clear runs after the release.
+     - ``top_reset_hold``, ``top_reset_hold_small``
+     - None (the enable counts are the result)
+
+In ``top_reset_hold`` the probes bound to the RAM wrappers, ``tcms_pipe_reg`` and ``tcms_clock_gate`` count every enable on a rising clock edge at which ``rst_ni`` is low. The test fails on any such enable, or when no clock-gate probe is bound, and names the first probes that counted with the cycle of their first enable.
 
 Resets, drain handshakes and stream rules
 =========================================

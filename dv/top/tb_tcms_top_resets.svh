@@ -16,7 +16,7 @@
     return name inside {
         "rst_traffic_pulses", "rst_drain_points", "rst_clear_restart", "axi_backpressure",
         "axi_responses", "axi_zero_regions", "upd_fold_saturation", "upd_marker_fold",
-        "axis_rules", "axi_aw_waits_for_w", "rst_tick_levels"
+        "axis_rules", "axi_aw_waits_for_w", "rst_tick_levels", "reset_hold"
     };
   endfunction
 
@@ -526,6 +526,323 @@
   endtask
 
   // ------------------------------------------------------------------
+  // Reset held with the clock running
+  // ------------------------------------------------------------------
+
+  localparam int unsigned RhPowerUpEdges = 400;
+  localparam int unsigned RhTrafficEdges = 300;
+  localparam int unsigned RhBusyEdges = 300;
+  localparam int unsigned RhBusyQuietEdges = 4;
+  localparam int unsigned RhBusyTransfers = 12;
+
+  longint unsigned rh_window_edges = 0;
+  longint unsigned rh_window_first_cycle = 0;
+  longint unsigned rh_clears_at_release = 0;
+
+  // Count the edges that the probes see inside the reset window
+  always @(posedge clk) begin
+    if (tcms_enable_probe_pkg::reset_window) begin
+      if (rh_window_edges == 0) rh_window_first_cycle = now();
+      rh_window_edges++;
+    end
+  end
+
+  // Drop rst_ni away from a clock edge and open the probes' reset window with
+  // it. Call it just after an edge, or at time 0 for a reset from power-up.
+  task automatic rh_reset_begin(string label);
+    note($sformatf("reset held %s", label));
+    #(TickSkew);
+    tcms_enable_probe_pkg::clear_reset_window();
+    rh_window_edges = 0;
+    tcms_enable_probe_pkg::reset_window = 1'b1;
+    rst_n = 1'b0;
+  endtask
+
+  // Release rst_ni right after the last edge of the hold and check the window
+  task automatic rh_reset_end(string label);
+    #(SettleDelay);
+    tcms_enable_probe_pkg::reset_window = 1'b0;
+    rst_n = 1'b1;
+    rh_clears_at_release = tcms_enable_probe_pkg::ram_clears;
+    rh_check_window(label);
+  endtask
+
+  function automatic void rh_check_window(string label);
+    longint unsigned total;
+    longint unsigned hit_cycle;
+    real edges;
+    total = tcms_enable_probe_pkg::reset_enable_total();
+    edges = (rh_window_edges == 0) ? 1.0 : real'(rh_window_edges);
+    note($sformatf(
+         "%s: %0d edges with rst_ni low, %0d RAM reads, %0d RAM writes, %0d RAM clears, %0d pipeline register enables, %0d clock-gate enables over %0d gates, limit 0",
+         label,
+         rh_window_edges,
+         tcms_enable_probe_pkg::reset_ram_reads,
+         tcms_enable_probe_pkg::reset_ram_writes,
+         tcms_enable_probe_pkg::reset_ram_clears,
+         tcms_enable_probe_pkg::reset_pipe_enables,
+         tcms_enable_probe_pkg::reset_gate_enables,
+         tcms_enable_probe_pkg::gate_probes
+         ));
+    if (rh_window_edges == 0) fail($sformatf("%s: no clock edge while rst_ni was low", label));
+    if (tcms_enable_probe_pkg::gate_probes == 0) fail("no clock-gate probe is bound");
+    if (total == 0) return;
+    fail($sformatf(
+         "%s: %0d enables on %0d edges with rst_ni low, per edge %0.1f RAM reads, %0.1f RAM writes, %0.1f RAM clears, %0.1f pipeline register enables, %0.1f clock-gate enables, from %0d probe ports",
+         label,
+         total,
+         rh_window_edges,
+         real'(tcms_enable_probe_pkg::reset_ram_reads) / edges,
+         real'(tcms_enable_probe_pkg::reset_ram_writes) / edges,
+         real'(tcms_enable_probe_pkg::reset_ram_clears) / edges,
+         real'(tcms_enable_probe_pkg::reset_pipe_enables) / edges,
+         real'(tcms_enable_probe_pkg::reset_gate_enables) / edges,
+         tcms_enable_probe_pkg::reset_probes_hit
+         ));
+
+    // Name the first probes that counted, with the cycle of their first enable
+    for (int unsigned i = 0; i < tcms_enable_probe_pkg::reset_hit_names.size(); i++) begin
+      hit_cycle = longint'($rtoi(
+          (tcms_enable_probe_pkg::reset_hit_times[i] - HalfPeriod) / Period + 0.5));
+      note($sformatf("%s: %s first in cycle %0d, edge %0d with rst_ni low", label,
+                     tcms_enable_probe_pkg::reset_hit_names[i], hit_cycle,
+                     hit_cycle - rh_window_first_cycle + 1));
+    end
+    if (tcms_enable_probe_pkg::reset_probes_hit > tcms_enable_probe_pkg::reset_hit_names.size())
+    begin
+      note($sformatf("%s: %0d more probe ports with enables not listed", label,
+                     tcms_enable_probe_pkg::reset_probes_hit -
+                         tcms_enable_probe_pkg::reset_hit_names.size()));
+    end
+  endfunction
+
+  // Read STATUS in the first cycle after the release, then wait for the clear,
+  // which the RAM wrappers must show as clears
+  task automatic rh_after_release(string label);
+    logic [31:0] status;
+    longint unsigned clear_cycles;
+    longint unsigned clears;
+    apb_read(RegStatus, status);
+    if (!status[StatusClearing]) begin
+      fail($sformatf("%s: STATUS.CLEARING 0 in the first read after the release", label));
+    end
+    rs_wait_clear(clear_cycles);
+    clears = tcms_enable_probe_pkg::ram_clears - rh_clears_at_release;
+    note($sformatf("%s: %0d RAM clears after the release, STATUS.CLEARING 0 after about %0d cycles, limit %0d",
+                   label, clears, clear_cycles, ClearLimit));
+    if (clears == 0) fail($sformatf("%s: no RAM clear after the release", label));
+    if (u_mem.aw_since_reset != 0 || u_mem.w_since_reset != 0) begin
+      fail($sformatf("%s: %0d addresses and %0d beats after reset with no swap", label,
+                     u_mem.aw_since_reset, u_mem.w_since_reset));
+    end
+  endtask
+
+  // Configure, enable and check the traffic that follows against the model
+  task automatic rh_traffic_check(top_cfg_t cfg, string label, int unsigned salt);
+    write_cfg(cfg);
+    if (model.apply_armed) fail("CMD.APPLY while disabled and empty did not take effect at once");
+    set_ctrl(1'b1);
+    set_gaps(20, 20);
+    for (int unsigned n = 0; n < 4000; n++) begin
+      push(n % Lanes, flow_key(rng.below(1500), salt), 16'h1);
+    end
+    settle();
+    check_counters();
+    swap_and_drain();
+    rs_check_beats(label);
+  endtask
+
+  // Reset from power-up with every valid input low and the sink not ready
+  task automatic rh_power_up(top_cfg_t cfg);
+    u_sink.hold = 1'b1;
+    rh_reset_begin("from power-up with every valid, select and tick input low");
+    cycles(RhPowerUpEdges);
+    u_sink.hold = 1'b0;
+    rh_reset_end("reset from power-up");
+    rh_after_release("reset from power-up");
+    rh_traffic_check(cfg, "drain after the reset from power-up", 71);
+  endtask
+
+  // Reset with traffic on every lane, a drain running and reports held
+  task automatic rh_mid_traffic(top_cfg_t cfg);
+    longint unsigned first;
+    set_gaps(10, 10);
+    u_sink.stall_percent = 20;
+    u_mem.set_latency(20, 80);
+    u_mem.set_stalls(10, 10, 5);
+    for (int unsigned n = 0; n < 16000; n++) begin
+      push(n % Lanes, flow_key(rng.below(4000), 72), 16'h1);
+    end
+    cycles(800);
+    first = u_mem.aw_count;
+    apb_write(RegCmd, 32'(1 << CmdSwap));
+    wait_marker();
+    while (u_mem.aw_count < first + 16) @(posedge clk);
+    u_sink.hold = 1'b1;
+    rs_wait_stalled("report held and a valid lane not ready", 2, 20);
+    if (!drain_active) fail("the drain had ended before the reset");
+    if (model.expected_reports.size() == 0) fail("no report was queued before the reset");
+    if (lanes_queued() == 0) fail("traffic had stopped before the reset");
+    note($sformatf("before the reset: %0d of %0d bursts issued, %0d reports waiting, %0d updates queued",
+                   u_mem.aw_count - first, ImageBursts, model.expected_reports.size(),
+                   lanes_queued()));
+    rh_reset_begin("in mid-traffic, in a drain, with reports queued");
+    cycles(RhTrafficEdges);
+    u_sink.hold = 1'b0;
+    u_sink.stall_percent = 0;
+    rh_reset_end("reset in mid-traffic");
+    rh_after_release("reset in mid-traffic");
+    rh_traffic_check(cfg, "drain after the reset in mid-traffic", 73);
+  endtask
+
+  // A register transfer that a busy system might make: writes that would
+  // enable, swap and reconfigure, reads and a read-clear counter
+  function automatic void rh_busy_transfer(int unsigned index, output bit write,
+                                           output logic [11:0] addr, output logic [31:0] data);
+    write = 1'b1;
+    data  = '0;
+    case (index % RhBusyTransfers)
+      0: begin
+        addr = RegCtrl;
+        data = 32'h7;
+      end
+      1: begin
+        addr = RegCmd;
+        data = 32'((1 << CmdSwap) | (1 << CmdApply));
+      end
+      2: begin
+        addr = RegThreshold;
+        data = 32'd1;
+      end
+      3: begin
+        addr = RegMode;
+        data = 32'd1;
+      end
+      4: begin
+        addr = RegIntEnable;
+        data = 32'h1F;
+      end
+      5: begin
+        addr = RegPeriod;
+        data = PeriodMax;
+      end
+      6: begin
+        addr = RegKeyMask0;
+        data = 32'h0;
+      end
+      7: begin
+        addr = RegSeed0;
+        data = 32'h1234_5678;
+      end
+      8: begin
+        addr = RegDrainBaseLo;
+        data = 32'hFFFF_F000;
+      end
+      9: begin
+        addr = RegUpdates;
+        data = 32'h0;
+      end
+      10: begin
+        write = 1'b0;
+        addr  = RegStatus;
+      end
+      default: begin
+        write = 1'b0;
+        addr  = RegEpoch;
+      end
+    endcase
+  endfunction
+
+  // Every port busy while reset is held. The APB signals are driven
+  // here because the APB master waits for pready, which stays low in reset.
+  task automatic rh_busy_ports(top_cfg_t cfg);
+    int unsigned phase;
+    int unsigned transfer;
+    int unsigned offered;
+    int unsigned accesses;
+    int unsigned tick_edges;
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    set_gaps(0, 0);
+    u_sink.stall_percent = 0;
+    u_sink.hold = 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      for (int unsigned n = 0; n < 3000; n++) push(l, flow_key(rng.below(2000), 74), 16'h1);
+    end
+    u_lane0.offer_in_reset = 1'b1;
+    u_lane1.offer_in_reset = 1'b1;
+    cycles(200);
+    if (lanes_queued() == 0) fail("traffic had stopped before the reset");
+    rh_reset_begin("with every port busy");
+    phase = 0;
+    transfer = 0;
+    offered = 0;
+    accesses = 0;
+    tick_edges = 0;
+    for (int unsigned k = 0; k < RhBusyEdges; k++) begin
+      // Drive the next cycle: setup, access, one wait, then the next setup
+      if (k + RhBusyQuietEdges >= RhBusyEdges) begin
+        u_apb.psel_o = 1'b0;
+        u_apb.penable_o = 1'b0;
+        epoch_tick = 1'b0;
+      end else begin
+        case (phase)
+          0: begin
+            rh_busy_transfer(transfer, write, addr, data);
+            u_apb.psel_o = 1'b1;
+            u_apb.penable_o = 1'b0;
+            u_apb.pwrite_o = write;
+            u_apb.paddr_o = addr;
+            u_apb.pwdata_o = write ? data : rng.next();
+            u_apb.pstrb_o = 4'hF;
+            u_apb.pprot_o = '0;
+            transfer++;
+          end
+          default: u_apb.penable_o = 1'b1;
+        endcase
+        phase = (phase + 1) % 3;
+        if (k % 3 == 0) begin
+          epoch_tick = !epoch_tick;
+          if (epoch_tick) tick_edges++;
+        end
+      end
+      @(posedge clk);
+      #(SettleDelay);
+
+      // Check what the block and the other models showed at that edge
+      if (s_tvalid != '0) offered++;
+      if (psel && penable) accesses++;
+      if (s_tready !== '0) fail("s_axis_tready_o high in reset");
+      if (pready !== 1'b0) fail("pready_o high in reset");
+      if (m_tready !== 1'b1 || awready !== 1'b1 || wready !== 1'b1 || bvalid !== 1'b0) begin
+        fail($sformatf("busy stimulus not held: m_axis_tready_i %b awready %b wready %b bvalid %b",
+                       m_tready, awready, wready, bvalid));
+      end
+    end
+    rh_reset_end("reset with every port busy");
+    note($sformatf(
+         "in reset: %0d edges with an update offered, %0d APB access phases of %0d transfers, %0d tick edges, none accepted",
+         offered, accesses, transfer, tick_edges));
+    if (offered == 0 || accesses == 0 || tick_edges == 0) fail("busy stimulus not applied in reset");
+    rh_after_release("reset with every port busy");
+    rs_check_reset_values(1'b0);
+    u_lane0.offer_in_reset = 1'b0;
+    u_lane1.offer_in_reset = 1'b0;
+    rh_traffic_check(cfg, "drain after the reset with every port busy", 75);
+  endtask
+
+  task automatic test_reset_hold();
+    top_cfg_t cfg;
+    rs_async_check = 1'b1;
+    check_first_cycle = 1'b1;
+    cfg = random_cfg(3, 1'b0);
+    rh_power_up(cfg);
+    rh_mid_traffic(cfg);
+    rh_busy_ports(cfg);
+  endtask
+
+  // ------------------------------------------------------------------
   // Drain over AXI4
   // ------------------------------------------------------------------
 
@@ -938,6 +1255,7 @@
       "axis_rules": test_axis_rules();
       "axi_aw_waits_for_w": test_axi_aw_waits_for_w();
       "rst_tick_levels": test_rst_tick_levels();
+      "reset_hold": test_reset_hold();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
