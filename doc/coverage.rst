@@ -116,7 +116,9 @@ Each line of ``dv/coverage_waivers.txt`` leaves the points of one source line, o
 Results
 =======
 
-The sketch's figures below were measured by ``make coverage`` on the RTL, testbenches and test list of version 1.0, with the 28 tests in 14 builds of the section above, all of which passed. The run took 2,584 s of core time and 898 s of wall time on three job slots. The run of every test of the large and small builds, from which the 28 were chosen, reached exactly the same points, and the release run of version 1.0, with 177 tests in 24 builds, gave the same totals.
+The sketch's figures below were measured by ``make coverage`` on the RTL, testbenches and test list of version 1.0, with the 28 tests in 14 builds of the section above, all of which passed. The run took 2,584 s of core time and 898 s of wall time on three job slots. The run of every test of the large and small builds, from which the 28 were chosen, reached exactly the same points, and the release run of version 1.0, with 177 tests in 24 builds, gave the same totals (381 of 381 lines and 329 of 330 branches).
+
+The row of ``tcms_bank_ctrl.sv`` and the totals come from a run of ``make coverage COVERAGE_LISTS=dv/tests.list COVERAGE_BUILDS='large small'`` on version 1.2, whose only RTL change is the start of the reset clear in that file. It ran the same 28 tests in 14 builds, all of which passed, in 2,270 s of core time and 836 s of wall time on three job slots, and every other file gave the figures of version 1.0 again.
 
 .. list-table::
    :header-rows: 1
@@ -183,8 +185,8 @@ The sketch's figures below were measured by ``make coverage`` on the RTL, testbe
      - 8 of 8
      - 0
    * - ``tcms_bank_ctrl.sv``
+     - 21 of 21
      - 20 of 20
-     - 22 of 22
      - 0
    * - ``tcms_update.sv``
      - 32 of 32
@@ -211,8 +213,8 @@ The sketch's figures below were measured by ``make coverage`` on the RTL, testbe
      - 24 of 24
      - 0
    * - RTL total
-     - 381 of 381 (100%)
-     - 329 of 330 (99.7%)
+     - 382 of 382 (100%)
+     - 327 of 328 (99.7%)
      - 15
 
 Both totals meet the 90% limits, all 56 cover points were hit, and the target passed. The one branch that was not reached is the ``if`` arm of ``next_entry`` in ``tcms_reporter.sv``. The filter does wrap, because the caller's test of the last entry is taken on every wrap, but Verilator counts no entry into this arm, which ends in an early ``return``, while it counts the function's last line on every call. The point is left in the figures as Verilator counts it.

@@ -54,7 +54,7 @@ Lemma
 Proofs
 ------
 
-The depth of a bounded proof is the number of steps checked, step 0 being the reset. The first result can appear in step 10, for an update pushed in step 1, and an update reaches stage A two steps before its result.
+The depth of a bounded proof is the number of steps checked, step 0 being the reset. The first result can appear in step 10, for an update pushed in step 1, and an update reaches stage A two steps before its result. In the formal build the reset clear covers one tile word. It starts on the first edge after reset, so ``clearing_o`` is high in steps 0 to 3, and the first update can issue in step 6. The clear therefore delays no result.
 
 .. list-table:: Proofs run by ``make formal`` (in ``make ci``)
    :header-rows: 1
@@ -72,51 +72,51 @@ The depth of a bounded proof is the number of steps checked, step 0 being the re
      - results equal the model, credits in range
      - abc bmc3
      - 12
-     - 36
-     - 93
+     - 23
+     - 70
      - pass
    * - ``order_pairs``
      - at most 2 updates and 1 marker
      - results and the counters seen at stage A equal the model, credits in range
      - abc bmc3
      - 18
-     - 382
-     - 844
+     - 257
+     - 556
      - pass
    * - ``swap``
      - free
      - nothing lost or doubled across a swap, drain image, drain reads
      - abc bmc3
      - 16
-     - 170
-     - 225
+     - 88
+     - 144
      - pass
    * - ``progress``
      - free
      - the oldest entry and the flush finish within their limits
      - abc bmc3
      - 34
-     - 222
-     - 262
+     - 133
+     - 286
      - pass
    * - ``storage``
      - free
      - update reads never meet a write of their pair word, issue queue and window bounds
      - abc pdr
      - unbounded
-     - 276
-     - 315
+     - 179
+     - 331
      - pass
    * - ``cover``
      - free
      - every cover point is reached
      - smtbmc yices
      - 18
-     - 284
-     - 535
+     - 133
+     - 248
      - pass, all 13 reached
 
-Times are those of one ``make formal`` run with the default three jobs, on the shared eight-core machine with a load average of 7 to 11 from other work. The whole run took 383 s of wall time. The wall time of a task runs from the start of the run to the end of the task, so it includes the front end (about half a minute) and any wait for a job slot. CPU time is the process time that SymbiYosys reports for the task and its tools. An earlier run of the same tasks with two jobs and a load average of 19 to 22 took 719 s for the first five, and ``order_pairs`` then used 717 s of its 1,800 s, the largest share of any task.
+Times are those of one run of ``make formal SALU_FORMAL_TASKS=`` with the default three jobs, on version 1.2 of the sketch, on the shared eight-core machine with a load average of 3 to 10 from other work. The six tasks took 257 s of wall time. The stateful stage's property tasks ran after them, because the target runs them also when ``SALU_FORMAL_TASKS`` is empty. The wall time of a task runs from the start of the run to the end of the task, so it includes the front end (about half a minute) and any wait for a job slot. CPU time is the process time that SymbiYosys reports for the task and its tools. An earlier run of the same tasks with two jobs and a load average of 19 to 22 took 719 s for the first five, and ``order_pairs`` then used 717 s of its 1,800 s, the largest share of any task.
 
 .. list-table:: Deeper proofs run by ``make formal-deep`` (outside ``make ci``)
    :header-rows: 1
@@ -146,7 +146,7 @@ Times are those of one ``make formal`` run with the default three jobs, on the s
      - not reported
      - stopped while checking step 17, with 14 of its 15 points reached and ``Saturated_C`` not
 
-These ran one at a time (``FORMAL_JOBS=1``), with ``cover_deep`` in a run of its own, on the same machine while its load fell from about 20 to about 7. ``order_pairs_deep`` waited 1,093 s for ``swap_deep`` before it started. There is no deeper task for ``order`` with free input, because its depth 13 did not finish in two attempts (see "What the proofs leave out").
+These ran one at a time (``FORMAL_JOBS=1``), with ``cover_deep`` in a run of its own, on the same machine while its load fell from about 20 to about 7. ``order_pairs_deep`` waited 1,093 s for ``swap_deep`` before it started. These deeper runs were made on version 1.1 of the sketch and were not repeated on version 1.2, whose clear ends one step later. There is no deeper task for ``order`` with free input, because its depth 13 did not finish in two attempts (see "What the proofs leave out").
 
 What each window holds
 ----------------------
@@ -205,7 +205,7 @@ The cover task gives the first step in which each case can happen, with free inp
      - a result estimate reaches 255, ``cover_deep`` only
      - not reached by step 16
 
-The ``cover`` task reached its 13 points in 284 s. These first steps place the named cases in the windows of the tasks as follows.
+The ``cover`` task reached its 13 points in 133 s. These first steps place the named cases in the windows of the tasks as follows.
 
 .. list-table:: Cases inside each window
    :header-rows: 1
@@ -334,7 +334,7 @@ What the proofs leave out
 * Swaps. ``swap`` has free input, so its window holds several markers, but a drained and cleared copy that becomes active again is not shown by a cover within its 16 steps.
 * Values. A counter saturates at 255 after at least 37 updates of weight 7, which no window of ``make ci`` holds. The saturation of the differences in the update engine is exercised only where a counter is at least 128 above the minimum, which also needs more steps.
 * The formal build has one cache way, so the LRU order and the choice of the next way are not exercised.
-* Reset is asserted in step 0 only.
+* Reset is asserted in step 0 only, and no property of the harness checks that the core makes no RAM access while ``rst_ni`` is low.
 * ``touched_o``, ``idle_o``, ``folds_o`` and the length of the reset clear are not checked.
 * ``DrainReadNotWritten_A`` and ``CreditBound_A`` are proved to the depth of their tasks only.
 * The large and small builds are not proved. The simulation properties cover them.
@@ -342,7 +342,7 @@ What the proofs leave out
 Planted bugs
 ------------
 
-These are deliberate test bugs. Each was applied by hand to a copy of the RTL or the harness in the build folder, never to the repository, and the copy was run with the settings of the named task. They show that the proofs fail when the design is wrong.
+These are deliberate test bugs. Each was applied by hand to a copy of the RTL or the harness in the build folder, never to the repository, and the copy was run with the settings of the named task. They show that the proofs fail when the design is wrong. They were run on version 1.1 of the sketch and were not repeated on version 1.2.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
