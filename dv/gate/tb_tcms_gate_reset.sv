@@ -11,6 +11,7 @@ module tb_tcms_gate_reset;
   localparam real AssertSkew = 0.7;
   localparam real ReleaseSkew = 0.01;
   localparam int unsigned ResetCycles = 8;
+  localparam int unsigned LongResetCycles = 256;
   localparam int unsigned WatchCycles = 400;
   localparam int unsigned ClearLimit = 2000;
   localparam int unsigned ErrorsShown = 10;
@@ -84,11 +85,38 @@ module tb_tcms_gate_reset;
   int unsigned errors = 0;
   int unsigned cycle = 0;
   int unsigned unknown_cycles[string];
+  int unsigned watched_cycles = 0;
+
+  // Tiles and clock gates seen by the bound probes, and their enables at
+  // clock edges while rst_n is low
+  int unsigned tiles = 0;
+  int unsigned clock_gates = 0;
+  int unsigned reset_edges = 0;
+  int unsigned reset_enables[string];
+
+  bind fakeregfile_128x64 tb_tcms_gate_reset_tile_probe u_reset_probe (
+      .read_en_i (ren_in),
+      .write_en_i(wen_in)
+  );
+
+  bind ICGx1_ASAP7_75t_R tb_tcms_gate_reset_gate_probe u_reset_probe (.enable_i(ENA));
 
   // Report the first failures in full and count the rest
   function automatic void fail(string text);
     errors++;
     if (errors <= ErrorsShown) $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Count the edges in reset
+  always @(posedge clk) begin
+    if ($sampled(rst_n) === 1'b0) reset_edges++;
+  end
+
+  // Record one enable that a probe saw at an edge in reset
+  function automatic void enabled_in_reset(string path, string pin, logic value);
+    if (value === 1'b1) reset_enables[{pin, " high"}]++;
+    else reset_enables[{pin, " unknown"}]++;
+    fail($sformatf("%s of %s is %b at an edge with rst_ni low", pin, path, value));
   endfunction
 
   // Every control output of the top, by name
@@ -163,16 +191,13 @@ module tb_tcms_gate_reset;
     if (unknown_controls() != "") fail($sformatf("unknown in a read:%s", unknown_controls()));
   endtask
 
-  initial begin
-    logic [31:0] data;
-    int unsigned waited;
+  // Hold reset low with the clock running and check the outputs on the way
+  task automatic hold_reset(int unsigned cycles);
     string names;
-
-    // Assert reset away from the clock edge, with every register unknown
     #(AssertSkew);
     rst_n = 1'b0;
-    $display("reset check: rst_ni low for %0d cycles", ResetCycles);
-    repeat (ResetCycles) begin
+    $display("reset check: rst_ni low for %0d cycles", cycles);
+    repeat (cycles) begin
       @(negedge clk);
       cycle++;
       names = high_in_reset();
@@ -183,19 +208,23 @@ module tb_tcms_gate_reset;
     @(posedge clk);
     #(ReleaseSkew);
     rst_n = 1'b1;
+  endtask
+
+  // Check the outputs of idle cycles after the release
+  task automatic watch_idle();
     $display("reset check: rst_ni released, watching %0d idle cycles", WatchCycles);
     for (int unsigned after = 1; after <= WatchCycles; after++) begin
       @(negedge clk);
       cycle++;
+      watched_cycles++;
       check_idle_cycle(after);
     end
-    $display("reset check: unknown data output bits: report %0d, write address %0d, write data %0d",
-             $countbits(m_tdata, 1'bx, 1'bz), $countbits(awaddr, 1'bx, 1'bz),
-             $countbits(wdata, 1'bx, 1'bz));
+  endtask
 
-    // Read the block identifier and wait for the clear to end
-    apb_read(RegId, data);
-    if (data !== IdValue) fail($sformatf("ID reads %h, expected %h", data, IdValue));
+  // Wait for the memory clear to end and check the status after it
+  task automatic await_clear();
+    logic [31:0] data;
+    int unsigned waited;
     waited = 0;
     do begin
       apb_read(RegStatus, data);
@@ -205,10 +234,45 @@ module tb_tcms_gate_reset;
     if (data[StatusIdle] !== 1'b1)
       fail($sformatf("STATUS.IDLE not set after the clear (%h)", data));
     $display("reset check: STATUS %h after the clear", data);
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    string names;
+
+    // Reset from unknown, with every register unknown
+    hold_reset(ResetCycles);
+    watch_idle();
+    $display("reset check: unknown data output bits: report %0d, write address %0d, write data %0d",
+             $countbits(m_tdata, 1'bx, 1'bz), $countbits(awaddr, 1'bx, 1'bz),
+             $countbits(wdata, 1'bx, 1'bz));
+
+    // Read the block identifier and wait for the clear to end
+    apb_read(RegId, data);
+    if (data !== IdValue) fail($sformatf("ID reads %h, expected %h", data, IdValue));
+    await_clear();
+
+    // Hold a long reset from the idle state, then clear again
+    @(negedge clk);
+    hold_reset(LongResetCycles);
+    watch_idle();
+    await_clear();
+
+    // Check that the probes were bound and saw no enable in reset
+    $display("reset check: %0d clock edges in reset, probes on %0d tiles and %0d clock gates",
+             reset_edges, tiles, clock_gates);
+    if (tiles == 0) fail("no register-file tile probe was bound");
+    if (clock_gates == 0) fail("no clock-gate probe was bound");
+    if (reset_edges < ResetCycles + LongResetCycles) begin
+      fail($sformatf("only %0d clock edges in reset", reset_edges));
+    end
+    foreach (reset_enables[names]) begin
+      $display("reset check: %s at an edge in reset: %0d times", names, reset_enables[names]);
+    end
 
     foreach (unknown_cycles[names]) begin
       $display("reset check: unknown after reset:%s in %0d of %0d cycles", names,
-               unknown_cycles[names], WatchCycles);
+               unknown_cycles[names], watched_cycles);
     end
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -216,6 +280,46 @@ module tb_tcms_gate_reset;
     end
     $display("TEST FAILED: %0d errors", errors);
     $fatal(1, "reset check failed");
+  end
+
+endmodule
+
+// Reset probe of one register-file tile
+
+module tb_tcms_gate_reset_tile_probe (
+    input logic read_en_i,
+    input logic write_en_i
+);
+
+  initial tb_tcms_gate_reset.tiles++;
+
+  // Check both enables at every edge in reset
+  always @(posedge tb_tcms_gate_reset.clk) begin
+    if ($sampled(tb_tcms_gate_reset.rst_n) === 1'b0) begin
+      if ($sampled(write_en_i) !== 1'b0) begin
+        tb_tcms_gate_reset.enabled_in_reset($sformatf("%m"), "tile wen_in", $sampled(write_en_i));
+      end
+      if ($sampled(read_en_i) !== 1'b0) begin
+        tb_tcms_gate_reset.enabled_in_reset($sformatf("%m"), "tile ren_in", $sampled(read_en_i));
+      end
+    end
+  end
+
+endmodule
+
+// Reset probe of one clock-gate cell
+
+module tb_tcms_gate_reset_gate_probe (
+    input logic enable_i
+);
+
+  initial tb_tcms_gate_reset.clock_gates++;
+
+  // Check the enable at every edge in reset
+  always @(posedge tb_tcms_gate_reset.clk) begin
+    if ($sampled(tb_tcms_gate_reset.rst_n) === 1'b0 && $sampled(enable_i) !== 1'b0) begin
+      tb_tcms_gate_reset.enabled_in_reset($sformatf("%m"), "clock gate ENA", $sampled(enable_i));
+    end
   end
 
 endmodule
