@@ -53,10 +53,13 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/unit_report.tcl
 # Floorplan. The scoreboard stages have over 2,000 ports each, so their pins
 # take every track and their cores are less dense. The bank controller without
 # its banks has about 20,000 ports, which set its die size. Its pins use M6
-# and M7 besides M4 and M5, so a side of 210 um gives 30,000 pin tracks. On M4
-# and M5 alone it needed 360 um, and the clock tree over that die was so
-# skewed that the ports missed hold by up to 139 ps. The scoreboard without
-# its stages has about 4,000 ports, and a side of 100 um gives 8,300.
+# and M7 besides M4 and M5, so a side of 180 um gives about 25,700 pin tracks.
+# On M4 and M5 alone it needed 360 um, and the clock tree over that die was so
+# skewed that the ports missed hold by up to 139 ps. At 210 um the clock tree
+# of the bank controller with its sweep flag took 530 ps, and the hold repair
+# of its feedthroughs ran out of buffers. At 180 um the tree takes 435 ps.
+# The scoreboard without its stages has about 4,000 ports, and a side of
+# 100 um gives 8,300.
 # The stateful stage holds 128 tiles of 281 um2 and about 4,000 um2 of logic.
 # At 30% its die is about 370 um square, which holds the tile array of eight
 # column pairs nine tiles high (339 by 334 um) with the logic in the channels.
@@ -68,8 +71,8 @@ export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.50
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/macro_placement.tcl
 else ifeq ($(PNR_UNIT),tcms_bank_ctrl)
-export DIE_AREA      = 0 0 210 210
-export CORE_AREA     = 2 2 208 208
+export DIE_AREA      = 0 0 180 180
+export CORE_AREA     = 2 2 178 178
 export PLACE_DENSITY = 0.60
 export IO_PLACER_H   = M4 M6
 export IO_PLACER_V   = M5 M7
