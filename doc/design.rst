@@ -516,7 +516,7 @@ Reset and the post-reset clear
 
 ``rst_ni`` resets every control register asynchronously. Datapath registers are ``tcms_pipe_reg`` instances without reset, and each is qualified by state that is reset (a valid bit, a count or a tag). The cache tags reset invalid, so the data ways are never read before they are written.
 
-The RAM tiles have no reset. After reset ``tcms_bank_ctrl`` sweeps one tile word per cycle for ``ClearWords`` cycles, writing zero to the full 64-bit word in every tile (or flop array) of both copies at once. ``clearing`` keeps the intake from accepting, the scoreboard from issuing and the epoch manager from starting a swap, while the registers answer.
+The RAM tiles have no reset. After reset ``tcms_bank_ctrl`` sweeps one tile word per cycle for ``ClearWords`` cycles, writing zero to the full 64-bit word in every tile (or flop array) of both copies at once. The sweep flag (``sweep_q``) resets low and rises on the first rising edge of ``clk_i`` after ``rst_ni`` is released, so word 0 is cleared on the second edge. It cannot be set by reset, because the clear is a write enable of every tile and the block must not access its RAM while ``rst_ni`` is low (Titania-CMS interface, section "Reset"). ``clearing`` is set by reset and falls on the edge that clears the last word, so it is high for ``ClearWords + 1`` cycles after the release. It keeps the intake from accepting, the scoreboard from issuing and the epoch manager from starting a swap, while the registers answer.
 
 Low power
 =========

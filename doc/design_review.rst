@@ -194,3 +194,21 @@ The block-level tests of the register, epoch and request-meeting rules and the u
      - Minor
      - As in the RTL review.
      - ``epoch_busy_marker`` and every ``epoch_*`` run, which check the marker cycle
+
+Activity in reset
+=================
+
+A count of every RAM wrapper, pipeline register and clock-gate enable on each edge of a block held in reset with its clock running found this case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Large build, ``rst_ni`` low for 100 cycles with ``clk_i`` running and every input idle. The sweep of the memory clear stood at tile word 0 for as long as reset was held, and its clear enable wrote all 512 counter tiles on every edge, about 170 times the write rate of the busiest traffic. No data was wrong, because the clear after the release rewrote every word.
+     - Serious
+     - The sweep starts on the first edge after the release, while ``clearing`` stays asserted from reset through the sweep. The interface's reset section states the rule.
+     - ``top_reset_hold`` and ``top_reset_hold_small`` (from power-up, in mid-traffic and with every port driven in reset), and the reset check of ``make gatesim`` on the netlist and the RTL

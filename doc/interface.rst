@@ -471,9 +471,9 @@ The register header for software is ``sw/tcms_regs.h``.
 Reset
 =====
 
-The block has one clock and one reset. The reset is asynchronous, and a low pulse that spans one rising edge of ``clk_i`` is enough. While ``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low, and every register returns to its reset value. The block makes no RAM access (read, write or clear) and enables no pipeline register or clock gate while ``rst_ni`` is low, also when ``clk_i`` keeps running. A reset abandons a drain in progress. Reset the memory interconnect together with the block, because responses to bursts issued before the reset are not expected afterwards.
+The block has one clock and one reset. The reset is asynchronous, and a low pulse that spans one rising edge of ``clk_i`` is enough. While ``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low, and every register returns to its reset value. While ``rst_ni`` is low and ``test_en_i`` is low, the block makes no RAM access (read, write or clear) and enables no pipeline register or clock gate, also when ``clk_i`` keeps running. A reset abandons a drain in progress. Reset the memory interconnect together with the block, because responses to bursts issued before the reset are not expected afterwards.
 
-The block clears both copies of the counters from the first rising edge of ``clk_i`` after ``rst_ni`` rises, which takes 128 cycles plus a few. ``STATUS.CLEARING`` is 1 meanwhile. The registers answer from the first cycle after reset, and ``s_axis_tready_o`` stays low until the clear has finished and you set ``CTRL.ENABLE``. Swap requests during the clear are held, and a held swap takes its marker in the first cycle after the clear, ahead of any update, so epoch 0 then counts nothing. The first epoch after reset is epoch 0 and starts with all counters at zero.
+After ``rst_ni`` rises, the block clears both copies of the counters, which takes 128 cycles plus a few, and ``STATUS.CLEARING`` is 1 meanwhile. The first clear write is made at the second rising edge of ``clk_i`` after the release. The registers answer from the first cycle after reset, and ``s_axis_tready_o`` stays low until the clear has finished and you set ``CTRL.ENABLE``. Swap requests during the clear are held, and a held swap takes its marker in the first cycle after the clear, ahead of any update, so epoch 0 then counts nothing. The first epoch after reset is epoch 0 and starts with all counters at zero.
 
 Test enable
 ===========
