@@ -322,7 +322,10 @@
       write_cfg(stress_cfg());
       expect_reg(RegStatus, model.apply_armed ? 32'h10 : 32'h0,
                  "STATUS.APPLY_PENDING after CMD.APPLY while disabled", 32'h10);
-    end else if (stress_rng.chance(50)) begin
+    end else if (stress_rng.chance(50) && stress_swap_quiet()) begin
+      // Request only with no swap owed or in progress. A marker taken while
+      // disabled shows at no port, so a request near it could be held or
+      // merged, and the model could not tell which.
       apb_write(RegCmd, 32'(1 << CmdSwap));
     end
     limit = now() + 400000;
