@@ -200,7 +200,7 @@ Reset
      - ``top_reset_hold``, ``top_reset_hold_small``
      - None (the enable counts are the result)
 
-In ``top_reset_hold`` the probes bound to the RAM wrappers, ``tcms_pipe_reg`` and ``tcms_clock_gate`` count every enable on a rising clock edge at which ``rst_ni`` is low. The test fails on any such enable, or when no clock-gate probe is bound, and names the first probes that counted with the cycle of their first enable.
+In ``top_reset_hold`` the probes bound to the RAM wrappers, ``tcms_pipe_reg`` and ``tcms_clock_gate`` count every enable, and the test takes their counts when it drives ``rst_ni`` low just after an edge and again just after the last edge of the hold, so the difference holds exactly the edges at which ``rst_ni`` is low. The test fails on any such enable, or when no clock-gate probe is bound, and gives the enables of each kind per edge.
 
 Resets, drain handshakes and stream rules
 =========================================

@@ -535,85 +535,96 @@
   localparam int unsigned RhBusyQuietEdges = 4;
   localparam int unsigned RhBusyTransfers = 12;
 
-  longint unsigned rh_window_edges = 0;
-  longint unsigned rh_window_first_cycle = 0;
-  longint unsigned rh_clears_at_release = 0;
+  typedef struct {
+    longint unsigned ram_reads;
+    longint unsigned ram_writes;
+    longint unsigned ram_clears;
+    longint unsigned pipe_enables;
+    longint unsigned gate_enables;
+  } rh_counts_t;
 
-  // Count the edges that the probes see inside the reset window
+  bit rh_window = 1'b0;
+  longint unsigned rh_window_edges = 0;
+  longint unsigned rh_clears_at_release = 0;
+  rh_counts_t rh_at_assert;
+
+  // Count the edges that the probes see while rst_ni is held low
   always @(posedge clk) begin
-    if (tcms_enable_probe_pkg::reset_window) begin
-      if (rh_window_edges == 0) rh_window_first_cycle = now();
-      rh_window_edges++;
-    end
+    if (rh_window) rh_window_edges++;
   end
 
-  // Drop rst_ni away from a clock edge and open the probes' reset window with
-  // it. Call it just after an edge, or at time 0 for a reset from power-up.
+  // Take the enable counts of every probe at once
+  function automatic rh_counts_t rh_counts();
+    rh_counts_t counts;
+    counts.ram_reads = tcms_enable_probe_pkg::ram_reads;
+    counts.ram_writes = tcms_enable_probe_pkg::ram_writes;
+    counts.ram_clears = tcms_enable_probe_pkg::ram_clears;
+    counts.pipe_enables = tcms_enable_probe_pkg::pipe_enables;
+    counts.gate_enables = tcms_enable_probe_pkg::gate_enables;
+    return counts;
+  endfunction
+
+  // Drop rst_ni away from a clock edge and note the counts. Call it just
+  // after an edge, or at time 0 for a reset from power-up. The probes count
+  // on the edge itself, so the counts between here and the release are
+  // exactly those of the edges with rst_ni low.
   task automatic rh_reset_begin(string label);
     note($sformatf("reset held %s", label));
     #(TickSkew);
-    tcms_enable_probe_pkg::clear_reset_window();
+    rh_at_assert = rh_counts();
     rh_window_edges = 0;
-    tcms_enable_probe_pkg::reset_window = 1'b1;
+    rh_window = 1'b1;
     rst_n = 1'b0;
   endtask
 
   // Release rst_ni right after the last edge of the hold and check the window
   task automatic rh_reset_end(string label);
+    rh_counts_t at_release;
     #(SettleDelay);
-    tcms_enable_probe_pkg::reset_window = 1'b0;
+    at_release = rh_counts();
+    rh_window = 1'b0;
     rst_n = 1'b1;
     rh_clears_at_release = tcms_enable_probe_pkg::ram_clears;
-    rh_check_window(label);
+    rh_check_window(label, at_release);
   endtask
 
-  function automatic void rh_check_window(string label);
+  function automatic void rh_check_window(string label, rh_counts_t at_release);
+    rh_counts_t in_reset;
     longint unsigned total;
-    longint unsigned hit_cycle;
     real edges;
-    total = tcms_enable_probe_pkg::reset_enable_total();
+    in_reset.ram_reads = at_release.ram_reads - rh_at_assert.ram_reads;
+    in_reset.ram_writes = at_release.ram_writes - rh_at_assert.ram_writes;
+    in_reset.ram_clears = at_release.ram_clears - rh_at_assert.ram_clears;
+    in_reset.pipe_enables = at_release.pipe_enables - rh_at_assert.pipe_enables;
+    in_reset.gate_enables = at_release.gate_enables - rh_at_assert.gate_enables;
+    total = in_reset.ram_reads + in_reset.ram_writes + in_reset.ram_clears +
+        in_reset.pipe_enables + in_reset.gate_enables;
     edges = (rh_window_edges == 0) ? 1.0 : real'(rh_window_edges);
     note($sformatf(
          "%s: %0d edges with rst_ni low, %0d RAM reads, %0d RAM writes, %0d RAM clears, %0d pipeline register enables, %0d clock-gate enables over %0d gates, limit 0",
          label,
          rh_window_edges,
-         tcms_enable_probe_pkg::reset_ram_reads,
-         tcms_enable_probe_pkg::reset_ram_writes,
-         tcms_enable_probe_pkg::reset_ram_clears,
-         tcms_enable_probe_pkg::reset_pipe_enables,
-         tcms_enable_probe_pkg::reset_gate_enables,
+         in_reset.ram_reads,
+         in_reset.ram_writes,
+         in_reset.ram_clears,
+         in_reset.pipe_enables,
+         in_reset.gate_enables,
          tcms_enable_probe_pkg::gate_probes
          ));
     if (rh_window_edges == 0) fail($sformatf("%s: no clock edge while rst_ni was low", label));
     if (tcms_enable_probe_pkg::gate_probes == 0) fail("no clock-gate probe is bound");
     if (total == 0) return;
     fail($sformatf(
-         "%s: %0d enables on %0d edges with rst_ni low, per edge %0.1f RAM reads, %0.1f RAM writes, %0.1f RAM clears, %0.1f pipeline register enables, %0.1f clock-gate enables, from %0d probe ports",
+         "%s: %0d enables on %0d edges with rst_ni low, per edge %0.1f RAM reads, %0.1f RAM writes, %0.1f RAM clears, %0.1f pipeline register enables, %0.1f clock-gate enables",
          label,
          total,
          rh_window_edges,
-         real'(tcms_enable_probe_pkg::reset_ram_reads) / edges,
-         real'(tcms_enable_probe_pkg::reset_ram_writes) / edges,
-         real'(tcms_enable_probe_pkg::reset_ram_clears) / edges,
-         real'(tcms_enable_probe_pkg::reset_pipe_enables) / edges,
-         real'(tcms_enable_probe_pkg::reset_gate_enables) / edges,
-         tcms_enable_probe_pkg::reset_probes_hit
+         real'(in_reset.ram_reads) / edges,
+         real'(in_reset.ram_writes) / edges,
+         real'(in_reset.ram_clears) / edges,
+         real'(in_reset.pipe_enables) / edges,
+         real'(in_reset.gate_enables) / edges
          ));
-
-    // Name the first probes that counted, with the cycle of their first enable
-    for (int unsigned i = 0; i < tcms_enable_probe_pkg::reset_hit_names.size(); i++) begin
-      hit_cycle = longint'($rtoi(
-          (tcms_enable_probe_pkg::reset_hit_times[i] - HalfPeriod) / Period + 0.5));
-      note($sformatf("%s: %s first in cycle %0d, edge %0d with rst_ni low", label,
-                     tcms_enable_probe_pkg::reset_hit_names[i], hit_cycle,
-                     hit_cycle - rh_window_first_cycle + 1));
-    end
-    if (tcms_enable_probe_pkg::reset_probes_hit > tcms_enable_probe_pkg::reset_hit_names.size())
-    begin
-      note($sformatf("%s: %0d more probe ports with enables not listed", label,
-                     tcms_enable_probe_pkg::reset_probes_hit -
-                         tcms_enable_probe_pkg::reset_hit_names.size()));
-    end
   endfunction
 
   // Read STATUS in the first cycle after the release, then wait for the clear,
