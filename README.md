@@ -4,7 +4,7 @@ Titania-CMS is a flow-telemetry sketch for the egress side of a data-center swit
 
 The repository also holds two companion blocks, each usable alone and sharing only the generic wrappers with the sketch: a stateful register-array stage for a match-action pipeline, released at version 1.0, and an algorithmic longest-prefix-match lookup with hitless update, complete in RTL and tested but not yet signed off. Each is described in its own section below.
 
-The sketch is at version 1.1. It adds a scan test enable (`test_en_i`) and a layout of every unit to version 1.0. Every figure below was measured on version 1.1, and the measured results have the same values as on version 1.0. Each figure names the make target that measured it.
+The sketch is at version 1.2. Version 1.1 added a scan test enable (`test_en_i`) and a layout of every unit to version 1.0, and version 1.2 starts the memory clear after reset on the first edge after the release, so a sketch held in reset with its clock running writes no counter tile and enables no pipeline register or clock gate. Each figure below names the make target that measured it and the version it was measured on where that is not 1.2. The results of `make test` have the same values on all three versions.
 
 ```
  s_axis (per lane) ─► intake ─► hash ─► scoreboard ─► bank controller ─► update engine ─┐
@@ -96,21 +96,22 @@ Each figure is printed by the test named, which fails when its limit is missed. 
 | Small build, updates per cycle, Zipf 1.1 | at least 0.95 | 0.997 | `top_throughput_zipf_small` |
 | Large build, SRAM write enables per update, Zipf 1.1 | at most 2.0 | 1.650 | `top_throughput_zipf` |
 | RAM, register and clock-gate enables after 32 idle cycles, also after a timer swap while idle | none | none | `top_idle` |
+| RAM, register and clock-gate enables on edges with `rst_ni` low and the clock running, from power-up, in mid-traffic and with every port driven (interface specification, Reset) | none | none | `top_reset_hold`, `top_reset_hold_small` |
 | Large drain, cycles at 200 ns response latency | at most 20,000 | 16,467 | `top_drain_cycles` |
 | Input stall per swap, cycles | at most 2 | 1 | `top_swap_stall` |
 
-Synthesis of the large build by `make synth` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout). The first column is the last version without clock gates, kept to show what the gates and the new queue storage changed.:
+Synthesis of the large build by `make synth` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout). The first column is the last version without clock gates, kept to show what the gates and the new queue storage changed:
 
-| Figure | Without clock gates | Version 1.0 | Version 1.1 |
-|---|---|---|---|
-| Cells | 308,214 | 272,353 | 273,231 |
-| Register-file tiles | 512 | 518 | 518 |
-| Flip-flops | 48,609 | 38,704 | 38,704 |
-| Clock gates | none | 482 | 482 |
-| Area | 183,813 um² | 179,801 um² | 179,960 um² |
-| Setup timing at 2.5 ns | met | met, worst slack 1,011 ps (APB read data) with the synthesis estimate of wires, clock tree and port buffers, and a period of 1,090 ps by that estimate, set by the path from stage A to stage B of the update engine | met, worst slack 1,003 ps (APB read data), and a period of 1,103 ps by the same estimate, set by the same path |
+| Figure | Without clock gates | Version 1.0 | Version 1.1 | Version 1.2 |
+|---|---|---|---|---|
+| Cells | 308,214 | 272,353 | 273,231 | 272,654 |
+| Register-file tiles | 512 | 518 | 518 | 518 |
+| Flip-flops | 48,609 | 38,704 | 38,704 | 38,705 |
+| Clock gates | none | 482 | 482 | 482 |
+| Area | 183,813 um² | 179,801 um² | 179,960 um² | 180,135 um² |
+| Setup timing at 2.5 ns | met | met, worst slack 1,011 ps (APB read data) with the synthesis estimate of wires, clock tree and port buffers, and a period of 1,090 ps by that estimate, set by the path from stage A to stage B of the update engine | met, worst slack 1,003 ps (APB read data), and a period of 1,103 ps by the same estimate, set by the same path | met, worst slack 1,090 ps (APB read data), and a period of 1,042 ps by the same estimate, set by the same path |
 
-Layout by `make pnr` (synthesis, then placement and routing under the stock OpenROAD flow scripts for the ASAP7 platform, at 2.5 ns with the WC and BC corners, from one configuration `syn/config.mk` and one constraints file `syn/constraints.sdc`). The large build, about 273,000 cells with 518 tiles, is past what one layout run takes, so its units are laid out one at a time at the large build's widths: the intake with its skid buffers and key FIFO, the hash, the scoreboard's issue queue and window, its tag unit and its match and issue stages, the bank controller, one bank with its eight tiles placed as macros, the update engine with its A–B loop of two slots and four rows, the epoch manager, the drain, the reporter with its 64-entry filter and its six report FIFO tiles placed as macros, and the registers. The scoreboard and the bank controller are synthesized with the units they contain (its three stages, and the 64 banks) as black boxes, whose pins become ports of the layout (`syn/boxes.mk`), and the boxes are put back into the routed netlist for the equivalence check. Only the connecting logic of `tcms_core` and `tcms_top` (the idle term and the key slices) is in no layout. Every routed netlist is proved equal to its RTL. Slack is the worst value in ps, and no unit has a negative total.
+Layout by `make pnr` (synthesis, then placement and routing under the stock OpenROAD flow scripts for the ASAP7 platform, at 2.5 ns with the WC and BC corners, from one configuration `syn/config.mk` and one constraints file `syn/constraints.sdc`). The large build, about 273,000 cells with 518 tiles, is past what one layout run takes, so its units are laid out one at a time at the large build's widths: the intake with its skid buffers and key FIFO, the hash, the scoreboard's issue queue and window, its tag unit and its match and issue stages, the bank controller, one bank with its eight tiles placed as macros, the update engine with its A–B loop of two slots and four rows, the epoch manager, the drain, the reporter with its 64-entry filter and its six report FIFO tiles placed as macros, and the registers. The scoreboard and the bank controller are synthesized with the units they contain (its three stages, and the 64 banks) as black boxes, whose pins become ports of the layout (`syn/boxes.mk`), and the boxes are put back into the routed netlist for the equivalence check. Only the connecting logic of `tcms_core` and `tcms_top` (the idle term and the key slices) is in no layout. Every routed netlist is proved equal to its RTL. Slack is the worst value in ps, and no unit has a negative total. The bank controller's row was measured on version 1.2 by `make pnr-unit PNR_UNIT=tcms_bank_ctrl`. The other units have the same RTL in versions 1.1 and 1.2, and their rows are from the layout of version 1.1.
 
 | Unit | Cells (clock gates) | Area um² | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Power WC / BC mW | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -120,7 +121,7 @@ Layout by `make pnr` (synthesis, then placement and routing under the stock Open
 | `tcms_sb_tags` | 35,730 (64) | 4,792 | all 36,373 | 0 | 668 | 27 | 1,031 | 12 | 2.69 / 4.35 | proved |
 | `tcms_sb_match` | 11,321 (2) | 1,195 | all 13,063 | 0 | 1,472 | 29 | 1,669 | 21 | 0.56 / 0.91 | proved |
 | `tcms_sb_issue` | 7,633 (14) | 888 | all 8,167 | 0 | 1,097 | 25 | 1,256 | 18 | 0.17 / 0.26 | proved |
-| `tcms_bank_ctrl` (without its banks) | 74,436 (4) | 7,655 | all 83,767 | 0 | 697 | 38 | 1,023 | 24 | 3.78 / 6.04 | proved |
+| `tcms_bank_ctrl` (without its banks) | 74,662 (4) | 7,651 | all 83,993 | 0 | 673 | 37 | 998 | 17 | 3.84 / 6.14 | proved |
 | `tcms_bank` (8 tiles) | 2,105 (4) | 2,500 | all 2,751 | 0 | 1,492 | 37 | 1,670 | 46 | 18.5 / 18.7 | proved |
 | `tcms_update` | 23,870 (8) | 2,901 | all 24,940 | 0 | 1,083 | 41 | 1,430 | 12 | 2.83 / 4.63 | proved |
 | `tcms_epoch` | 546 (0) | 68 | all 590 | 0 | 1,206 | 39 | 1,340 | 31 | 0.048 / 0.078 | proved |
@@ -130,7 +131,7 @@ Layout by `make pnr` (synthesis, then placement and routing under the stock Open
 
 The tile write mask of each RAM wrapper, which the netlist as written drives from one gate per half to 128 tile pins (-2,912 ps when timed unbuffered after `make synth` of version 1.0), is buffered in the bank layout and meets setup with 1,596 ps at WC and 1,726 ps at BC. The report FIFO writes whole words, so the reporter's tile masks are tied and have no timed path. Power uses the flow's default switching activity.
 
-The bank controller and the scoreboard without their boxes have about 20,000 and 4,000 ports, so their dies are sized by their pins, which the bank controller places on M4 to M7. Its first run, with pins on M4 and M5 and a die of 360 um, met setup but missed hold by 66 ps at WC and 139 ps at BC, because of the clock skew over that die. The second run, on a die of 210 um, gave the row above.
+The bank controller and the scoreboard without their boxes have about 20,000 and 4,000 ports, so their dies are sized by their pins, which the bank controller places on M4 to M7. With pins on M4 and M5 alone it needed a die of 360 um, and there it missed hold by 66 ps at WC and 139 ps at BC, because of the clock skew over that die. Version 1.1 met every limit on a die of 210 um. On version 1.2 the same die gave a clock tree of 11 levels and 530 ps, against 9 levels and 430 ps before, and the hold repair of the feedthroughs to the cut-out banks ran out of buffers, leaving -19 ps at WC and -94 ps at BC. A die of 180 um gave a tree of 430 ps and the row above.
 
 ## Verification
 
@@ -138,14 +139,14 @@ One transaction-level reference model (`dv/model`), written from the specificati
 
 | Check | Result | Command |
 |---|---|---|
-| Tests in `dv/tests.list` | 193 listed, all required, all passing in one run of `make ci`, with the tests marked for Verilator run there under coverage | `make test` |
-| Line coverage of the RTL (Verilator blocks) | 100% (381 of 381) | `make coverage` |
-| Branch coverage of the RTL | 99.7% (329 of 330), 15 waived points with reasons in `dv/coverage_waivers.txt` | `make coverage` |
+| Tests in `dv/tests.list` | 195 listed, all required, all passing in one run of `make ci`, with the tests marked for Verilator run there under coverage | `make test` |
+| Line coverage of the RTL (Verilator blocks) | 100% (382 of 382) | `make coverage` |
+| Branch coverage of the RTL | 99.7% (327 of 328), 15 waived points with reasons in `dv/coverage_waivers.txt` | `make coverage` |
 | Test-plan cover points (`doc/test_plan.rst`) | all 56 hit | `make coverage` |
 | Mutants (30 deliberate one-line faults, `doc/mutants.rst`) | 29 killed, 1 proved equivalent, none survived | `make mutants` |
-| SymbiYosys proofs of the update core at the formal build's size (two lanes, two rows of eight 8-bit counters, `doc/formal.rst`): results equal the sequential model (free input, depth 12; two updates and one marker, depth 18), nothing lost or doubled across swaps (free input, depth 16), progress (free input, depth 34), RAM and queue bounds (unbounded), 13 cover points | all pass, 566 s on three job slots beside the other checks of `make ci` | `make formal` |
-| Deeper proofs: swap to depth 17 and two updates to depth 22 | both pass | `make formal-deep` |
-| Gate-level run of the small build's netlist from unknown state at zero delay (`top_smoke_small`, `top_apb_regs_small`, `top_rep_report_backpressure_small` and `top_scan_enable_small`, and a check that every control output is known after reset, on the netlist and on the RTL), on version 1.1 | all four tests pass, every control output known after reset on the netlist and on the RTL | `make gatesim` |
+| SymbiYosys proofs of the update core at the formal build's size (two lanes, two rows of eight 8-bit counters, `doc/formal.rst`): results equal the sequential model (free input, depth 12; two updates and one marker, depth 18), nothing lost or doubled across swaps (free input, depth 16), progress (free input, depth 34), RAM and queue bounds (unbounded), 13 cover points | all pass on version 1.2, 460 s for the six tasks on three job slots beside the other checks of the 6-core run of `make ci` below | `make formal` |
+| Deeper proofs: swap to depth 17 and two updates to depth 22 | both pass on version 1.1, not run on version 1.2 | `make formal-deep` |
+| Gate-level run of the small build's netlist from unknown state at zero delay (`top_smoke_small`, `top_apb_regs_small`, `top_rep_report_backpressure_small` and `top_scan_enable_small`, and a reset check on the netlist and on the RTL: every control output known after a reset from unknown values, then no tile read or write and no clock-gate enable on any of 256 edges with `rst_ni` low) | all four tests pass, both reset checks pass | `make gatesim` |
 | Murphi models of the pipeline and the epoch handshake (`doc/model_check.rst`) | all four pass | `make model` |
 
 ## Stateful stage
@@ -294,14 +295,14 @@ The core time of each check (user and system time of the check and all its proce
 | LPM lookup's test and mutants | none | about 780 s: 680 s for its 105 test runs (five of them Verilator runs with their builds, which `make test` runs itself because the lookup has no coverage run yet) and 104 s for its 30 mutants with the runs of their named tests. Its lint and synthesis lint are in the rows above | the runners' core time of each run, added up from the 6-core run of `.ci/run` below |
 | Total | about 24,000 s (400 minutes) | about 9,700 s (162 minutes), with the stage's 1,330 s and the lookup's 780 s | |
 
-Full runs of `.ci/run` on clean clones with an empty HOME measured the wall times below on this 8-core machine (the whole script under `/usr/bin/time`, package installation included). The first pair of runs with the LPM lookup started about two minutes apart on disjoint cores, and the 2-core run went on alone after the 6-core run ended. After that pair, the CRC functions of the lookup's hash and match units moved into its package and two of its mutant rows were redrawn, and a second 6-core run, alone on the machine, passed on that final code. After it only the README changed. The earlier columns are kept: the run of version 1.1 had neither the stage's sign-off checks nor the lookup, and the run at the stage's release had no lookup. The 2-core run took less time now than at the stage's release although it had more to do, so the wall time depends on the machine's state as much as on the checks.
+Full runs of `.ci/run` on clean clones with an empty HOME measured the wall times below on this 8-core machine (the whole script under `/usr/bin/time`, package installation included). The first pair of runs with the LPM lookup started about two minutes apart on disjoint cores, and the 2-core run went on alone after the 6-core run ended. After that pair, the CRC functions of the lookup's hash and match units moved into its package and two of its mutant rows were redrawn, and a second 6-core run, alone on the machine, passed on that final code. After it only the README changed. The earlier columns are kept: the run of version 1.1 had neither the stage's sign-off checks nor the lookup, and the run at the stage's release had no lookup. The 2-core run took less time now than at the stage's release although it had more to do, so the wall time depends on the machine's state as much as on the checks. The runs of sketch version 1.2, on its final code, were a 6-core and a 2-core run started about two minutes apart on disjoint cores; after them only the README changed.
 
-| Full `.ci/run` | Wall time of version 1.1 | Wall time at the stage's release | Wall time with the LPM lookup | Result with the LPM lookup |
-|---|---|---|---|---|
-| 6 cores (`taskset -c 2-7 bash .ci/run`) | 1,600 s (27 minutes) | 1,193 s (20 minutes) | 1,155 s (19 minutes), 1,151 s of `make ci`; on the final code 979 s (16 minutes), 975 s of `make ci` | 399 passed, 0 failed, both runs |
-| 2 cores (`taskset -c 0,1 bash .ci/run`) | 4,529 s (75 minutes) | 3,134 s (52 minutes) | 2,966 s (49 minutes), 2,963 s of `make ci` | 399 passed, 0 failed |
+| Full `.ci/run` | Wall time of version 1.1 | Wall time at the stage's release | Wall time with the LPM lookup | Result with the LPM lookup | Wall time of sketch version 1.2 | Result of sketch version 1.2 |
+|---|---|---|---|---|---|---|
+| 6 cores (`taskset -c 2-7 bash .ci/run`) | 1,600 s (27 minutes) | 1,193 s (20 minutes) | 1,155 s (19 minutes), 1,151 s of `make ci`; on the final code 979 s (16 minutes), 975 s of `make ci` | 399 passed, 0 failed, both runs | 1,215 s (20 minutes), 1,211 s of `make ci` | 401 passed, 0 failed |
+| 2 cores (`taskset -c 0,1 bash .ci/run`) | 4,529 s (75 minutes) | 3,134 s (52 minutes) | 2,966 s (49 minutes), 2,963 s of `make ci` | 399 passed, 0 failed | 2,871 s (48 minutes), 2,867 s of `make ci` | 401 passed, 0 failed |
 
-On two cores in the run with the LPM lookup the tests ended at 1,983 s, the proofs took 1,234 s on their one job slot, and coverage ended last, at 2,962 s of `make ci`. The lookup's million-lookup targets take under half a minute each in the simulator, so they run on both builds in `make test` and no longer target was needed.
+On two cores in the run with the LPM lookup the tests ended at 1,983 s, the proofs took 1,234 s on their one job slot, and coverage ended last, at 2,962 s of `make ci`. In the 2-core run of sketch version 1.2 the tests took 2,415 s, the proofs 1,246 s and coverage 2,704 s. The lookup's million-lookup targets take under half a minute each in the simulator, so they run on both builds in `make test` and no longer target was needed.
 
 ## Known issues
 
@@ -309,17 +310,19 @@ These are the open points as of this version, each with its reason.
 
 - The formal harnesses of the sketch and of the stage tie the test enable to 0, so the proofs say nothing about the test enable.
 - The layouts of `make pnr` cover every unit one at a time, and no chip-level layout of the large build exists. The connecting logic of `tcms_core` and `tcms_top` is in no layout. The scoreboard and the bank controller are laid out with their stages and banks cut out, so the wires to those boxes are not seen, and their box pins are timed with the same 500 ps port delays as every other unit port. The router's own DRC is the only design-rule check; no KLayout DRC or LVS was run. Power figures use default switching activity, so the saving of the clock gates is not measured.
+- The bank controller's layout of version 1.2 meets hold with 37 ps at WC and 17 ps at BC. Its clock tree grew by two levels for one added flip-flop on the 210 um die, and the hold repair still reaches its buffer limit at the clock-tree step on 180 um, so the next change to that unit can miss hold again.
+- The rule that nothing is enabled while `rst_ni` is low is checked by the testbench's enable probes (`top_reset_hold`) and by the gate-level reset check. No assertion can check it, because every assertion is disabled in reset, and no proof covers it. `top_reset_hold` checks the length of the clear after the release only against the testbench's limit of 2,000 cycles, and not the cycle in which the clear starts.
 - The bank's tile placement needed four layout runs. The rule it now follows (tile pin edges clear of the M4 grid lines and each tile pair on the M5 strap pitch) was worked out from those runs, not from the rule deck, and may need revisiting if the tile or the floorplan changes. The reporter's six tiles are placed by the same rule.
-- The gate-level run (`make gatesim`) uses the small build at zero delay, so it checks no timing. Its netlist runs four top-level tests (`top_smoke_small`, `top_apb_regs_small`, `top_rep_report_backpressure_small` and `top_scan_enable_small`). The probes that count gate enables are not bound to the netlist, so there the scan test checks the results against the reference model but not that every gate saw the test enable. No drain with an error response and no reset under traffic runs on the netlist, and the large build's netlist is not simulated.
+- The gate-level run (`make gatesim`) uses the small build at zero delay, so it checks no timing. Its netlist runs four top-level tests (`top_smoke_small`, `top_apb_regs_small`, `top_rep_report_backpressure_small` and `top_scan_enable_small`). The probes that count gate enables are not bound to the netlist, so there the scan test checks the results against the reference model but not that every gate saw the test enable. The netlist's reset check watches the tiles and the clock-gate cells while reset is held, but not the enables of ungated registers, and it holds the long reset from the idle state, not from unknown values. Synthesis removes the small build's intake skid gate together with its register (202 gates in the netlist against 203 in the RTL), so that gate is checked in the RTL only. No drain with an error response and no reset under traffic runs on the netlist, and the large build's netlist is not simulated.
 - The proof that results equal the sequential model with free input reaches depth 12, against the aim of about 20. Step 12 did not finish in two attempts (34 minutes with 32-bit counters, 12 minutes with the formal build's 8-bit counters), so its window holds folds and a fold chain but no forwarded result. Forwarding from C, H1 and H2, the pair-word wait and a marker between read and write are proved only with two updates and one marker (`order_pairs`, depth 18, and depth 22 in `make formal-deep`). A victim forward from H2 and counter saturation fall inside no proof of `make ci`, and the deep cover run (`cover_deep`) stopped at step 17 with 14 of its 15 points reached. The large and small builds are covered by the same properties in simulation only.
 - Every gated register keeps its own enable, and each gate's enable covers the enables of the registers that it clocks, which the formal model of the gate relies on. No automatic check enforces that rule; every group was checked by reading.
 - The key FIFO holds exactly the 32 keys that the large build's pipeline can hold. The bound is derived in the design guide and checked by assertions in every test, not proved.
 - Hash rows 2 and 3 (CRC-32K and CRC-32Q in the reflected form of the specification) are checked only against the project's own implementations, because no standard check values exist for those forms. Rows 0 and 1 are checked against zlib and the standard CRC-32C check value.
-- The top-level testbench ends a swap at its drain's last write response and does not follow the marker through the reporter, which the ports do not show. It also takes the first cycle with `s_axis_tready_o` low after a request as the marker's cycle, so the tests that check that cycle keep the queues from filling around it.
+- The top-level testbench takes the first cycle with `s_axis_tready_o` low after a request as the marker's cycle, so the tests that check that cycle keep the queues from filling around it. While `CTRL.ENABLE` is 0 no port shows the marker, so the testbench places it at its drain's first address, and the stress test makes no swap request while such a marker is owed, because the model could not tell whether the block holds or merges it.
 - A write that clears `REPORTS` or `FOLDS` in the cycle in which a report is queued or a fold is made is not checked, because that cycle is not visible at the ports. The 32-bit wrap of the RC counters is checked in the register unit test only, by forcing the counter near its limit.
 - The scoreboard delays a read that would meet a bypass write of its pair word even when that write will not change the counter, because the change is not known at issue. This costs a one-cycle wait in rare cases (47 waits in 6,000 uniform updates in `core_random_uniform`).
 - Verilator builds of the top-level testbench take about 2 minutes without optimization and about 7 minutes at the default level, so only `top_smoke` runs in Verilator under `make test`, and `make ci` leaves that run to coverage. `make coverage` builds and runs the rest of its tests in Verilator. Before each test got a process of its own, the whole dispatch became one C++ coroutine that did not compile within 30 minutes.
-- The 2-core run of `.ci/run` took 49 minutes against the limit of 100 on this machine's cores, 52 minutes for less work at the stage's release and 75 minutes for still less in an earlier run. A machine with slower or busier cores comes closer to the limit, and each check added to CI adds to that time. The LPM lookup's coverage and proofs, still to come, will add to it.
+- The 2-core run of `.ci/run` took 48 minutes on sketch version 1.2 against the limit of 100 on this machine's cores, 49 minutes when the LPM lookup joined, 52 minutes for less work at the stage's release and 75 minutes for still less in an earlier run. A machine with slower or busier cores comes closer to the limit, and each check added to CI adds to that time. The LPM lookup's coverage and proofs, still to come, will add to it.
 - Coverage runs 28 chosen tests, so a change to the RTL or the tests can leave a point that only a left-out test reaches, which then fails `make coverage` until that test is added to its list. `RequestsTogether_C` is reached by one test only (`top_swap_sources`).
 - The stage's order proof reaches depth 19 with free input, against the aim of 22, which a dependence at distance 4 needs, and of 20 for a write-combined run of three requests. Two attempts at depth 22 did not finish (free input with bitwuzla, yices and ABC's `bmc3`, where step 19 took over 4 minutes; and runs restricted to two or three requests, one action and narrow indices, which did not finish steps 18 to 20). Its window therefore holds dependences at distance 1 only, and dependences at distances 2 to 4, write combining and the history register are checked in simulation only, by the directed tests of review finding S2 and by the same model check bound to every test. The stage's deep tasks of `make formal-deep` have not been run to completion.
 - The stage's proofs restrict their stimulus: operands, constants and write data come from 3 bits, base, CPU address and fill count from 0 to 15, `CPU_WAIT` from 0 to 3 (so its reset value of 16 is not proved), and reset comes only in step 0. The sequential model uses the stage's own ALU and result modules, which only the datapath testbench checks against the independent reference model. The array is compared through CPU reads only, and the counters and interrupts are not compared. The proofs read internal signal names, so renaming them breaks the proofs. The large and small builds are covered by the same properties in simulation only.
