@@ -545,8 +545,8 @@
 
   bit rh_window = 1'b0;
   longint unsigned rh_window_edges = 0;
-  longint unsigned rh_clears_at_release = 0;
   rh_counts_t rh_at_assert;
+  rh_counts_t rh_at_release;
 
   // Count the edges that the probes see while rst_ni is held low
   always @(posedge clk) begin
@@ -579,24 +579,22 @@
 
   // Release rst_ni right after the last edge of the hold and check the window
   task automatic rh_reset_end(string label);
-    rh_counts_t at_release;
     #(SettleDelay);
-    at_release = rh_counts();
+    rh_at_release = rh_counts();
     rh_window = 1'b0;
     rst_n = 1'b1;
-    rh_clears_at_release = tcms_enable_probe_pkg::ram_clears;
-    rh_check_window(label, at_release);
+    rh_check_window(label);
   endtask
 
-  function automatic void rh_check_window(string label, rh_counts_t at_release);
+  function automatic void rh_check_window(string label);
     rh_counts_t in_reset;
     longint unsigned total;
     real edges;
-    in_reset.ram_reads = at_release.ram_reads - rh_at_assert.ram_reads;
-    in_reset.ram_writes = at_release.ram_writes - rh_at_assert.ram_writes;
-    in_reset.ram_clears = at_release.ram_clears - rh_at_assert.ram_clears;
-    in_reset.pipe_enables = at_release.pipe_enables - rh_at_assert.pipe_enables;
-    in_reset.gate_enables = at_release.gate_enables - rh_at_assert.gate_enables;
+    in_reset.ram_reads = rh_at_release.ram_reads - rh_at_assert.ram_reads;
+    in_reset.ram_writes = rh_at_release.ram_writes - rh_at_assert.ram_writes;
+    in_reset.ram_clears = rh_at_release.ram_clears - rh_at_assert.ram_clears;
+    in_reset.pipe_enables = rh_at_release.pipe_enables - rh_at_assert.pipe_enables;
+    in_reset.gate_enables = rh_at_release.gate_enables - rh_at_assert.gate_enables;
     total = in_reset.ram_reads + in_reset.ram_writes + in_reset.ram_clears +
         in_reset.pipe_enables + in_reset.gate_enables;
     edges = (rh_window_edges == 0) ? 1.0 : real'(rh_window_edges);
@@ -638,7 +636,7 @@
       fail($sformatf("%s: STATUS.CLEARING 0 in the first read after the release", label));
     end
     rs_wait_clear(clear_cycles);
-    clears = tcms_enable_probe_pkg::ram_clears - rh_clears_at_release;
+    clears = tcms_enable_probe_pkg::ram_clears - rh_at_release.ram_clears;
     note($sformatf("%s: %0d RAM clears after the release, STATUS.CLEARING 0 after about %0d cycles, limit %0d",
                    label, clears, clear_cycles, ClearLimit));
     if (clears == 0) fail($sformatf("%s: no RAM clear after the release", label));
