@@ -271,8 +271,8 @@ Swap requests
 A swap is requested by any of these sources:
 
 * the epoch timer, when ``CTRL.TIMER_EN`` and ``CTRL.ENABLE`` are 1;
-* a write of 1 to ``CMD.SWAP``;
-* a rising edge of ``epoch_tick_i`` while ``CTRL.TICK_EN`` is 1. The tick is synchronized with two flops. It must stay high for at least two clock cycles and low for at least two clock cycles between edges, and a swap is requested about three cycles after the edge. A tick that is high when the reset ends makes no edge until it has been low. A change of ``CTRL.TICK_EN`` in the three cycles after an edge may or may not drop that edge's request.
+* a write of 1 to ``CMD.SWAP``, which requests a swap in the cycle after its access phase;
+* a rising edge of ``epoch_tick_i`` while ``CTRL.TICK_EN`` is 1. The tick is synchronized with two flops. It must stay high for at least two clock cycles and low for at least two clock cycles between edges, and a swap is requested about three cycles after the edge. A tick that is high when the reset ends makes no edge until it has been low. A change of ``CTRL.TICK_EN``, either way, in the three cycles after an edge may or may not apply to that edge.
 
 Requests from several sources in one cycle make one swap. The timer counts clock cycles while ``CTRL.ENABLE`` and ``CTRL.TIMER_EN`` are both 1, and holds its count otherwise. It restarts from 0 when a swap marker is taken and when it raises a request, and it raises a request when it has counted ``PERIOD`` cycles. ``PERIOD`` holds a value from 40,000 to 20,000,000 cycles (100 us to 50 ms at 400 MHz). A write outside that range stores the nearest limit. A new ``PERIOD`` applies at once to the running count, so a count already at or past it raises a request in the next cycle in which the timer runs.
 
