@@ -45,6 +45,14 @@ report_checks -path_count 400 -format end
 report_checks -path_count 3
 write_verilog $outdir/${top}_$build.v
 
+# Fail on a missed or untimed setup check
+set worst [worst_slack -max]
+if {$worst < 0 || $worst >= 1e29} {
+  puts "Setup check: worst slack $worst ps, FAILED"
+  exit 1
+}
+puts "Setup check: worst slack $worst ps, met"
+
 # Worst enables of the instantiated clock gates (clock-gating setup check)
 puts "Clock gates: [llength [get_cells -hierarchical *u_icg]]"
 report_checks -to [get_pins -hierarchical *u_icg/ENA] -path_count 5 -format end
