@@ -39,7 +39,7 @@ include syn/boxes.mk
 include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: help lint test elab model synth synth-salu synth-lpm pnr pnr-unit mutants ci versions clean
+.PHONY: help lint test elab model synth synth-sketch synth-salu synth-lpm pnr pnr-unit mutants ci versions clean
 
 help:
 	@echo "Targets:"
@@ -47,7 +47,8 @@ help:
 	@echo "  test      run the test lists in the simulator (TEST_LISTS=$(TEST_LISTS), ONLY=regex)"
 	@echo "  elab      synthesis lint of every build with its top"
 	@echo "  model     run the protocol models"
-	@echo "  synth     synthesize the full-size design"
+	@echo "  synth     synthesize the large build of every block (synth-sketch, synth-salu, synth-lpm)"
+	@echo "  synth-sketch  synthesize the sketch's large build"
 	@echo "  synth-salu  synthesize the stateful stage's large build"
 	@echo "  synth-lpm  synthesize the LPM lookup's large build"
 	@echo "  pnr       lay out and prove each unit of PNR_UNITS ($(PNR_UNITS)), then run gatesim"
@@ -117,31 +118,28 @@ model:
 	fi
 	$(MAKE) -C model
 
-synth:
+# Synthesis of the large build of every block: the sketch, the stateful stage
+# and the LPM lookup. Each fails on a negative setup slack.
+synth: synth-sketch synth-salu synth-lpm
+
+# Synthesize build $(1) with top $(2) into $(BUILD)/synth, as target $(3)
+define SYNTH_BLOCK
 	@if [ ! -f $(SYNTH_SCRIPT) ]; then \
-	  echo "synth: the synthesis script $(SYNTH_SCRIPT) does not exist yet, so nothing was synthesized" >&2; \
+	  echo "$(3): the synthesis script $(SYNTH_SCRIPT) does not exist yet, so nothing was synthesized" >&2; \
 	  exit 1; \
 	fi
 	@mkdir -p $(BUILD)/synth
-	$(call SYNTH_RUN,large,$(abspath $(BUILD))/synth) 2>&1 | tee $(BUILD)/synth/synth_large.log
+	$(call SYNTH_RUN,$(1),$(abspath $(BUILD))/synth,$(2)) 2>&1 | tee $(BUILD)/synth/synth_$(1).log
+endef
 
-# Synthesis of the stateful stage's large build
+synth-sketch:
+	$(call SYNTH_BLOCK,large,tcms_top,$@)
+
 synth-salu:
-	@if [ ! -f $(SYNTH_SCRIPT) ]; then \
-	  echo "synth-salu: the synthesis script $(SYNTH_SCRIPT) does not exist yet, so nothing was synthesized" >&2; \
-	  exit 1; \
-	fi
-	@mkdir -p $(BUILD)/synth
-	$(call SYNTH_RUN,salu_large,$(abspath $(BUILD))/synth,tcms_salu_top) 2>&1 | tee $(BUILD)/synth/synth_salu_large.log
+	$(call SYNTH_BLOCK,salu_large,tcms_salu_top,$@)
 
-# Synthesis of the LPM lookup's large build
 synth-lpm:
-	@if [ ! -f $(SYNTH_SCRIPT) ]; then \
-	  echo "synth-lpm: the synthesis script $(SYNTH_SCRIPT) does not exist yet, so nothing was synthesized" >&2; \
-	  exit 1; \
-	fi
-	@mkdir -p $(BUILD)/synth
-	$(call SYNTH_RUN,lpm_large,$(abspath $(BUILD))/synth,tcms_lpm_top) 2>&1 | tee $(BUILD)/synth/synth_lpm_large.log
+	$(call SYNTH_BLOCK,lpm_large,tcms_lpm_top,$@)
 
 # Lay out each unit alone at the large build's widths, because the whole
 # block is past the cell count that one layout run takes, then run the
