@@ -6,9 +6,11 @@
 export PLATFORM    = asap7
 export DESIGN_NAME = $(PNR_UNIT)
 
-# Sources, for synthesis: the stateful stage's large build or the sketch's
+# Sources, for synthesis: the large build of the unit's block
 ifneq ($(filter tcms_salu_%,$(PNR_UNIT)),)
 PNR_FILE_LIST = $(PNR_ROOT)/rtl/tcms_salu_large.f
+else ifneq ($(filter tcms_lpm_%,$(PNR_UNIT)),)
+PNR_FILE_LIST = $(PNR_ROOT)/rtl/tcms_lpm_large.f
 else
 PNR_FILE_LIST = $(PNR_ROOT)/rtl/tcms_large.f
 endif
@@ -66,7 +68,7 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/unit_report.tcl
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
-ifneq ($(filter tcms_bank tcms_reporter tcms_salu_top,$(PNR_UNIT)),)
+ifneq ($(filter tcms_bank tcms_reporter tcms_salu_top tcms_lpm_direct tcms_lpm_segment tcms_lpm_route,$(PNR_UNIT)),)
 export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.50
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/macro_placement.tcl
