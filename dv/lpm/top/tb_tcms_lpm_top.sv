@@ -1050,7 +1050,9 @@ module tb_tcms_lpm_top;
     cycle++;
   end
 
-  // No RAM, register or clock-gate enable at a clock edge in reset
+  // No RAM, register or clock-gate enable at a clock edge in reset. A netlist
+  // has no wrappers to probe, so its own reset check watches the tiles and gates.
+`ifndef TCMS_LPM_NETLIST
   longint unsigned levels_before = 0;
   always @(negedge clk) begin : reset_enables
     longint unsigned levels;
@@ -1060,6 +1062,7 @@ module tb_tcms_lpm_top;
     end
     levels_before = levels;
   end
+`endif
 
   // ------------------------------------------------------------------
   // Test helpers
@@ -1309,12 +1312,17 @@ module tb_tcms_lpm_top;
 
   // RAM wrapper reads against the read rule
   task automatic check_reads(string where);
+`ifdef TCMS_LPM_NETLIST
+    note($sformatf("RAM wrapper reads%s: not counted, because a netlist has no wrapper probes",
+                   where));
+`else
     longint unsigned seen = tcms_salu_enable_probe_pkg::ram_reads - reads_base;
     note($sformatf("RAM wrapper reads%s: %0d, expected %0d", where, seen, reads_expected));
     if (seen != reads_expected) begin
       fail($sformatf("RAM wrapper reads%s are %0d, expected %0d by the read rule", where, seen,
                      reads_expected));
     end
+`endif
   endtask
 
   task automatic finish_checks();
