@@ -46,6 +46,25 @@ SALU_RTL_SIM = $(SIM) sim --timescale 1ns/1ps -f rtl/tcms_$(SALU_GATESIM_BUILD).
 SALU_GATESIM_TOP_TB = -f dv/salu/gate/tb_tcms_salu_netlist.f --top tb_tcms_salu_top
 SALU_GATESIM_RESET_TB = -f dv/salu/gate/tb_tcms_salu_gate_reset.f --top tb_tcms_salu_gate_reset
 
+# The LPM lookup's small build, run in the same way. Its tests cover the
+# register map, every command, random commands under full-rate lookups and
+# under lookups with gaps with every clock gate held open by test_en_i, the
+# clear after reset with an access in its first cycle, and resets under
+# traffic and in every phase of a command.
+LPM_GATESIM_BUILD ?= lpm_small
+LPM_GATESIM_LIST ?= dv/lpm/tests.list
+LPM_GATESIM_TESTS ?= lpm_smoke_small lpm_registers_small lpm_commands_small \
+  lpm_random_full_small_2 lpm_random_test_en_small lpm_reset_clear_small lpm_reset_traffic_small
+LPM_GATESIM_NETLIST = $(GATESIM_DIR)/tcms_lpm_top_$(LPM_GATESIM_BUILD).v
+LPM_GATESIM_CFG = rtl/lpm/tcms_lpm_cfg_pkg_$(patsubst lpm_%,%,$(LPM_GATESIM_BUILD)).sv
+LPM_GATESIM_SOURCES = $(wildcard rtl/lpm/*.sv rtl/*.sv rtl/*.svh) \
+  rtl/tcms_$(LPM_GATESIM_BUILD).f $(SYNTH_SCRIPT) syn/constraints.sdc
+LPM_GATE_SIM = $(SIM) sim --timescale 1ns/1ps -nospecify +incdir+rtl \
+  $(LPM_GATESIM_CFG) $(LPM_GATESIM_NETLIST) $(GATESIM_LIBS)
+LPM_RTL_SIM = $(SIM) sim --timescale 1ns/1ps -f rtl/tcms_$(LPM_GATESIM_BUILD).f -f rtl/sim_models.f
+LPM_GATESIM_TOP_TB = -f dv/lpm/gate/tb_tcms_lpm_netlist.f --top tb_tcms_lpm_top
+LPM_GATESIM_RESET_TB = -f dv/lpm/gate/tb_tcms_lpm_gate_reset.f --top tb_tcms_lpm_gate_reset
+
 # A run passes on exit 0 with its pass line and no error line. A run without
 # a limit in the test list stops after GATESIM_LIMIT seconds.
 GATESIM_LIMIT ?= 600
@@ -53,7 +72,7 @@ GATESIM_JUDGE = grep -q '^TEST PASSED' $(1) && ! grep -Eq '^(ERROR|FATAL)|TEST F
 
 .PHONY: gatesim gatesim-netlist
 
-gatesim-netlist: $(GATESIM_NETLIST) $(SALU_GATESIM_NETLIST)
+gatesim-netlist: $(GATESIM_NETLIST) $(SALU_GATESIM_NETLIST) $(LPM_GATESIM_NETLIST)
 
 # Synthesize build $(1) with top $(2) into the netlist $@
 define GATESIM_SYNTH
@@ -74,12 +93,15 @@ $(GATESIM_NETLIST): $(GATESIM_SOURCES)
 $(SALU_GATESIM_NETLIST): $(SALU_GATESIM_SOURCES)
 	$(call GATESIM_SYNTH,$(SALU_GATESIM_BUILD),tcms_salu_top)
 
+$(LPM_GATESIM_NETLIST): $(LPM_GATESIM_SOURCES)
+	$(call GATESIM_SYNTH,$(LPM_GATESIM_BUILD),tcms_lpm_top)
+
 # Run the netlist tests, then the reset check on the netlist and on the RTL.
 # Each netlist test takes its seed, DPI-C file, plusargs and wall-time limit
 # from the test list but not its random start state, so the netlist starts
 # unknown. A test missing from the list, or of another build or testbench,
-# fails the target. The stateful stage follows in the same way.
-gatesim: $(GATESIM_NETLIST) $(SALU_GATESIM_NETLIST)
+# fails the target. The stateful stage and the LPM lookup follow in the same way.
+gatesim: $(GATESIM_NETLIST) $(SALU_GATESIM_NETLIST) $(LPM_GATESIM_NETLIST)
 	@if [ ! -d "$(CELL_MODEL_DIR)" ] || [ -z "$(GATESIM_CELLS)" ]; then \
 	  echo "gatesim: no cell models in '$(CELL_MODEL_DIR)' (is FLOW_HOME set?)" >&2; exit 1; \
 	fi
@@ -130,4 +152,9 @@ gatesim: $(GATESIM_NETLIST) $(SALU_GATESIM_NETLIST)
 	done; \
 	run netlist_reset_$(SALU_GATESIM_BUILD) $(GATESIM_LIMIT) $(SALU_GATE_SIM) $(SALU_GATESIM_RESET_TB); \
 	run rtl_reset_$(SALU_GATESIM_BUILD) $(GATESIM_LIMIT) $(SALU_RTL_SIM) $(SALU_GATESIM_RESET_TB); \
+	for test in $(LPM_GATESIM_TESTS); do \
+	  listed $$test $(LPM_GATESIM_LIST) $(LPM_GATESIM_BUILD) tb_tcms_lpm_top $(LPM_GATE_SIM) $(LPM_GATESIM_TOP_TB); \
+	done; \
+	run netlist_reset_$(LPM_GATESIM_BUILD) $(GATESIM_LIMIT) $(LPM_GATE_SIM) $(LPM_GATESIM_RESET_TB); \
+	run rtl_reset_$(LPM_GATESIM_BUILD) $(GATESIM_LIMIT) $(LPM_RTL_SIM) $(LPM_GATESIM_RESET_TB); \
 	exit $$status
