@@ -29,6 +29,9 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(CURDIR)/to
 PNR_RUN_SYNTH = $(call PNR_FLOW,$(1),synth) SYNTH_NETLIST_FILES= tcms-synth
 PNR_RUN_LAYOUT = $(call PNR_FLOW,$(1),layout) finish
 PNR_RUN_REF = $(call PNR_FLOW,$(1),synth) SYNTH_NETLIST_FILES= tcms-ref tcms-equiv-job
+# Box modules that synthesis wrote beside the reference, with the name it gave
+# each parameterized box
+PNR_BOX_MODULES = $(PNR_DIR)/$(1)/equiv/in/reference.v.boxes
 PNR_ROUTED_NETLIST = $(PNR_DIR)/$(1)/layout/results/asap7/$(1)/base/6_final.v
 PNR_REPORTS = $(PNR_DIR)/$(1)/layout/reports/asap7/$(1)/base
 PNR_RUN_EQUIV = cd $(PNR_DIR)/$(1)/equiv && $(EQUIV) --config job.yaml
