@@ -189,6 +189,7 @@ pnr-unit:
 	  echo "$(PNR_UNIT): putting $(PNR_BOXES_$(PNR_UNIT)) back into the routed netlist"; \
 	  if ! $(PYTHON) syn/cut_boxes.py restore $(call PNR_ROUTED_NETLIST,$(PNR_UNIT)) \
 	       --output $$unit_dir/equiv/in/routed.v --record $$unit_dir/netlist/cut.json \
+	       --box-modules $(call PNR_BOX_MODULES,$(PNR_UNIT)) \
 	       >> $$unit_dir/reference.log 2>&1; then \
 	    echo "$(PNR_UNIT): restore FAILED, see $$unit_dir/reference.log"; exit 1; \
 	  fi; \

@@ -7,7 +7,8 @@ import re
 import sys
 from pathlib import Path
 
-INSTANCE = re.compile(r"^\s*(?P<cell>[A-Za-z_]\w*)\s+(?P<name>\\\S+|[A-Za-z_][\w$]*)\s*\((?P<body>.*)\)\s*$", re.S)
+INSTANCE = re.compile(r"^\s*(?P<cell>[A-Za-z_]\w*)\s+(?P<parameters>#\s*\((?:[^()]|\([^()]*\))*\)\s*)?"
+                      r"(?P<name>\\\S+|[A-Za-z_][\w$]*)\s*\((?P<body>.*)\)\s*$", re.S)
 CONNECTION = re.compile(r"\.(\w+)\s*\(")
 DECLARATION = re.compile(r"^\s*(input|output|inout|wire)\s+(\[(\d+):(\d+)\]\s+)?(\\\S+|[A-Za-z_][\w$]*)\s*$")
 CONSTANT = re.compile(r"^\d*'[bhd][0-9a-fA-FxXzZ_]+$")
@@ -110,7 +111,9 @@ def cut(args):
         match = INSTANCE.match(statement)
         if match and match.group("cell") in boxes:
             pins = connections(match.group("body"))
-            removed.append({"cell": match.group("cell"), "name": match.group("name"), "pins": pins})
+            parameters = (match.group("parameters") or "").strip()
+            removed.append({"cell": match.group("cell"), "parameters": parameters,
+                            "name": match.group("name"), "pins": pins})
             continue
         kept.append(statement)
         if not DECLARATION.match(statement):
@@ -206,9 +209,22 @@ def cut(args):
           f"{len(internal)} nets between boxes")
 
 
+def box_modules(path):
+    """Module names of parameterized boxes, from lines '// NAME: CELL #(PARAMETERS)'"""
+    names = {}
+    if path is None:
+        return names
+    for line in path.read_text().splitlines():
+        match = re.match(r"^//\s*([A-Za-z_][\w$]*):\s*([A-Za-z_]\w*)\s*(#\s*\(.*\))\s*$", line)
+        if match:
+            names[(match.group(2), re.sub(r"\s+", "", match.group(3)))] = match.group(1)
+    return names
+
+
 def restore(args):
     text, header, statements, ports, body_end = read_module(args.netlist)
     record = json.loads(args.record.read_text())
+    modules = box_modules(args.box_modules)
     cut_ports = {name for name, _ in record["ports"]}
     missing = cut_ports - set(ports)
     if missing:
@@ -229,7 +245,13 @@ def restore(args):
             body.append(f"\n  wire {net}")
     for box in record["boxes"]:
         pins = ",\n    ".join(f".{pin}({connection})" for pin, connection in box["pins"])
-        body.append(f"\n  {box['cell']} {box['name']} (\n    {pins}\n  )")
+        cell = box["cell"]
+        if box.get("parameters"):
+            key = (cell, re.sub(r"\s+", "", box["parameters"]))
+            if key not in modules:
+                raise NetlistError(f"{box['name']}: no module name for {cell} {box['parameters']}")
+            cell = modules[key]
+        body.append(f"\n  {cell} {box['name']} (\n    {pins}\n  )")
     names = [name.strip() for name in header.group(2).split(",")]
     port_list = ", ".join(name for name in names if name not in cut_ports)
     out = (text[:header.start()] + f"module {header.group(1)}({port_list});"
@@ -251,6 +273,8 @@ def main():
     restore_parser.add_argument("netlist", type=Path)
     restore_parser.add_argument("--output", type=Path, required=True)
     restore_parser.add_argument("--record", type=Path, required=True)
+    restore_parser.add_argument("--box-modules", type=Path,
+                                help="file naming the module of each parameterized box, '// NAME: CELL #(...)'")
     args = parser.parse_args()
     sys.stdout.reconfigure(line_buffering=True)
     try:
