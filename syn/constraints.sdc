@@ -11,11 +11,12 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # layout gives it the tree's latency instead of padding every input for hold.
 create_clock -name clk_io -period $clock_period
 
-# Data ports only: the reset is not buffered before placement
+# Data ports only: the reset is not buffered before placement. The epoch
+# tick gets the same delays, though its false path below leaves them unused.
 set data_inputs [list]
 foreach port [get_ports *_i] {
   set name [get_name $port]
-  if {$name ni {clk_i rst_ni epoch_tick_i}} {
+  if {$name ni {clk_i rst_ni}} {
     lappend data_inputs $port
   }
 }

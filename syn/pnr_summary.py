@@ -123,11 +123,16 @@ def sdc_ports(command):
 
 
 def parse_port_delays(sdc_path, netlist_path, top):
-    """Ports that lack a minimum or a maximum delay, leaving out clocks and
-    ports with a false path"""
+    """Ports that lack a minimum or a maximum delay, leaving out clocks"""
     delays = {}
     exempt = set()
+    lines = []
     for line in read_lines(sdc_path):
+        if lines and lines[-1].endswith("\\"):
+            lines[-1] = lines[-1][:-1] + " " + line
+        else:
+            lines.append(line)
+    for line in lines:
         fields = line.split()
         if not fields:
             continue
@@ -135,8 +140,7 @@ def parse_port_delays(sdc_path, netlist_path, top):
             kinds = {kind for kind in ("min", "max") if f"-{kind}" in fields} or {"min", "max"}
             for name in sdc_ports(line):
                 delays.setdefault((fields[0], name), set()).update(kinds)
-        elif fields[0] == "create_clock" or (fields[0] == "set_false_path" and
-                                             ("-from" in fields or "-to" in fields)):
+        elif fields[0] == "create_clock":
             exempt.update(sdc_ports(line))
     missing = []
     timed = 0
@@ -232,7 +236,7 @@ def main():
         else:
             print(f"{unit}: die size not in its report, which predates that line")
         print(f"{unit}: {figures['ports_timed']} port bits with a minimum and a maximum delay, "
-              f"{len(figures['ports_missing'])} without, clocks and false paths left out: "
+              f"{len(figures['ports_missing'])} without, clocks left out: "
               f"{' '.join(figures['ports_exempt']) or 'none'}")
         if figures["ports_missing"]:
             print(f"{unit}: ports without both delays: {' '.join(figures['ports_missing'][:20])}"
