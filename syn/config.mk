@@ -62,6 +62,8 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/unit_report.tcl
 # of its feedthroughs ran out of buffers. At 180 um the tree takes 435 ps.
 # The scoreboard without its stages has about 4,000 ports, and a side of
 # 100 um gives 8,300.
+# The sketch's core and top without their units are mostly feed buffers with
+# about 2,900 and 1,300 ports, which need sides of 36 and 16 um.
 # The stateful stage holds 128 tiles of 281 um2 and about 4,000 um2 of logic.
 # At 30% its die is about 370 um square, which holds the tile array of eight
 # column pairs nine tiles high (339 by 334 um) with the logic in the channels.
@@ -81,6 +83,14 @@ export IO_PLACER_V   = M5 M7
 else ifeq ($(PNR_UNIT),tcms_scoreboard)
 export DIE_AREA      = 0 0 100 100
 export CORE_AREA     = 2 2 98 98
+export PLACE_DENSITY = 0.60
+else ifeq ($(PNR_UNIT),tcms_core)
+export DIE_AREA      = 0 0 50 50
+export CORE_AREA     = 2 2 48 48
+export PLACE_DENSITY = 0.60
+else ifeq ($(PNR_UNIT),tcms_top)
+export DIE_AREA      = 0 0 30 30
+export CORE_AREA     = 2 2 28 28
 export PLACE_DENSITY = 0.60
 else ifneq ($(filter tcms_sb_match tcms_sb_issue,$(PNR_UNIT)),)
 export CORE_UTILIZATION = 40
