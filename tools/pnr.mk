@@ -2,13 +2,14 @@
 
 PNR_EXE = $(shell command -v $(PNR))
 
-# The sketch's units, the stateful stage laid out whole, then the LPM
-# lookup's units
+# The sketch's units with its core and top, the stateful stage laid out
+# whole, then the LPM lookup's units with its top
 PNR_UNITS ?= tcms_intake tcms_hash tcms_scoreboard tcms_sb_tags tcms_sb_match tcms_sb_issue \
   tcms_bank_ctrl tcms_bank tcms_update tcms_epoch tcms_drain tcms_reporter tcms_regs \
+  tcms_core tcms_top \
   tcms_salu_top \
   tcms_lpm_hash tcms_lpm_direct tcms_lpm_segment tcms_lpm_match tcms_lpm_route \
-  tcms_lpm_engine tcms_lpm_regs
+  tcms_lpm_engine tcms_lpm_regs tcms_lpm_top
 PNR_CORES ?= 3
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_SYNTH_OPTIONS = -effort medium -goal speed
