@@ -52,7 +52,7 @@ help:
 	@echo "  synth-salu  synthesize the stateful stage's large build"
 	@echo "  synth-lpm  synthesize the LPM lookup's large build"
 	@echo "  pnr       lay out and prove each unit of PNR_UNITS ($(PNR_UNITS)), then run gatesim"
-	@echo "  gatesim   run the small builds' netlists of the sketch and the stage: top-level tests and reset checks"
+	@echo "  gatesim   run the small builds' netlists of every block: top-level tests and reset checks"
 	@echo "  mutants   run the mutant tables (MUTANT_TABLES=$(MUTANT_TABLES))"
 	@echo "  coverage  line, branch and cover-point coverage in Verilator"
 	@echo "  formal    bounded and unbounded proofs of the core and the stage, also run by ci"
@@ -141,11 +141,11 @@ synth-salu:
 synth-lpm:
 	$(call SYNTH_BLOCK,lpm_large,tcms_lpm_top,$@)
 
-# Lay out each unit alone at the large build's widths, because the whole
-# block is past the cell count that one layout run takes, then run the
-# netlist of the small build. A unit that holds other units leaves them out
-# as black boxes (syn/boxes.mk). The stateful stage is the last unit, laid
-# out whole.
+# Lay out each unit alone at the large build's widths, because the sketch
+# and the LPM lookup are past the cell count that one layout run takes, then
+# run the netlists of the small builds. A unit that holds other units leaves
+# them out as black boxes (syn/boxes.mk). The stateful stage is laid out
+# whole.
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
