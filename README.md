@@ -2,7 +2,7 @@
 
 Titania-CMS is a flow-telemetry sketch for the egress side of a data-center switch port. It counts packets or bytes per 128-bit flow key in a count-min sketch with conservative update, reports heavy hitters once per epoch, and swaps between two copies of its counters without stopping the traffic, so the finished epoch can be written to memory and cleared while the next one counts. It is written in SystemVerilog for one 400 MHz clock and targets ASAP7.
 
-The repository also holds two companion blocks, each usable alone and sharing only the generic wrappers with the sketch: a stateful register-array stage for a match-action pipeline, released at version 1.0, and an algorithmic longest-prefix-match lookup with hitless update, complete in RTL and tested but not yet signed off. Each is described in its own section below.
+The repository also holds two companion blocks, each usable alone and sharing only the generic wrappers with the sketch: a stateful register-array stage for a match-action pipeline, released at version 1.0, and an algorithmic longest-prefix-match lookup with hitless update, complete in RTL, tested and laid out but not yet signed off. Each is described in its own section below.
 
 The sketch is at version 1.2. Version 1.1 added a scan test enable (`test_en_i`) and a layout of every unit to version 1.0, and version 1.2 starts the memory clear after reset on the first edge after the release, so a sketch held in reset with its clock running writes no counter tile and enables no pipeline register or clock gate. Each figure below names the make target that measured it and the version it was measured on where that is not 1.2. The results of `make test` have the same values on all three versions.
 
@@ -56,11 +56,9 @@ The behaviour at the ports and registers is specified in `doc/interface.rst`. Th
 | `make formal` | SymbiYosys proofs of the update core and of the stateful stage at their formal builds' size |
 | `make mutants` | The mutant tables of deliberate test bugs (`MUTANT_TABLES`), for the units whose tests pass |
 | `make ci` | lint, test, elab, coverage, mutants and formal on job slots shared between them, one per core, closing with one `N passed, N failed` line |
-| `make synth` | Synthesis of the full large build for ASAP7 at 2.5 ns, slow corner |
-| `make synth-salu` | Synthesis of the stateful stage's large build for ASAP7 at 2.5 ns, slow corner |
-| `make synth-lpm` | Synthesis of the LPM lookup's large build for ASAP7 at 2.5 ns, slow corner |
-| `make pnr` | Layout and equivalence of the large build's units and of the whole stateful stage, and the gate-level simulation (`make gatesim`) |
-| `make gatesim` | Synthesis of the small builds of the sketch and of the stateful stage, and their netlist runs from unknown state: top-level tests and a reset check of each |
+| `make synth` | Synthesis of the large build of every block for ASAP7 at 2.5 ns, slow corner, failing on a negative setup slack (`make synth-sketch`, `make synth-salu` and `make synth-lpm` run one block each) |
+| `make pnr` | Layout and equivalence of every unit of the sketch's and the LPM lookup's large builds and of the whole stateful stage, a summary that fails any unit that misses a limit, and the gate-level simulation (`make gatesim`) |
+| `make gatesim` | Synthesis of the small build of every block, and its netlist runs from unknown state: top-level tests and a reset check of each |
 | `make formal-deep` | The deeper proofs that take too long for `make ci` |
 | `make model` | The Murphi models of the pipeline and the epoch handshake (runs for about 15 minutes) |
 
@@ -100,7 +98,7 @@ Each figure is printed by the test named, which fails when its limit is missed. 
 | Large drain, cycles at 200 ns response latency | at most 20,000 | 16,467 | `top_drain_cycles` |
 | Input stall per swap, cycles | at most 2 | 1 | `top_swap_stall` |
 
-Synthesis of the large build by `make synth` (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout). The first column is the last version without clock gates, kept to show what the gates and the new queue storage changed:
+Synthesis of the large build by `make synth-sketch`, which `make synth` runs (2.5 ns clock, ASAP7 slow corner, register-file tiles as macros, before layout). The first column is the last version without clock gates, kept to show what the gates and the new queue storage changed:
 
 | Figure | Without clock gates | Version 1.0 | Version 1.1 | Version 1.2 |
 |---|---|---|---|---|
@@ -111,7 +109,7 @@ Synthesis of the large build by `make synth` (2.5 ns clock, ASAP7 slow corner, r
 | Area | 183,813 um² | 179,801 um² | 179,960 um² | 180,135 um² |
 | Setup timing at 2.5 ns | met | met, worst slack 1,011 ps (APB read data) with the synthesis estimate of wires, clock tree and port buffers, and a period of 1,090 ps by that estimate, set by the path from stage A to stage B of the update engine | met, worst slack 1,003 ps (APB read data), and a period of 1,103 ps by the same estimate, set by the same path | met, worst slack 1,090 ps (APB read data), and a period of 1,042 ps by the same estimate, set by the same path |
 
-Layout by `make pnr` (synthesis, then placement and routing under the stock OpenROAD flow scripts for the ASAP7 platform, at 2.5 ns with the WC and BC corners, from one configuration `syn/config.mk` and one constraints file `syn/constraints.sdc`). The large build, about 273,000 cells with 518 tiles, is past what one layout run takes, so its units are laid out one at a time at the large build's widths: the intake with its skid buffers and key FIFO, the hash, the scoreboard's issue queue and window, its tag unit and its match and issue stages, the bank controller, one bank with its eight tiles placed as macros, the update engine with its A–B loop of two slots and four rows, the epoch manager, the drain, the reporter with its 64-entry filter and its six report FIFO tiles placed as macros, and the registers. The scoreboard and the bank controller are synthesized with the units they contain (its three stages, and the 64 banks) as black boxes, whose pins become ports of the layout (`syn/boxes.mk`), and the boxes are put back into the routed netlist for the equivalence check. Only the connecting logic of `tcms_core` and `tcms_top` (the idle term and the key slices) is in no layout. Every routed netlist is proved equal to its RTL. Slack is the worst value in ps, and no unit has a negative total. The bank controller's row was measured on version 1.2 by `make pnr-unit PNR_UNIT=tcms_bank_ctrl`. The other units have the same RTL in versions 1.1 and 1.2, and their rows are from the layout of version 1.1.
+Layout by `make pnr` (synthesis, then placement and routing under the stock OpenROAD flow scripts for the ASAP7 platform, at 2.5 ns with the WC and BC corners, from one configuration `syn/config.mk` and one constraints file `syn/constraints.sdc`). The large build, about 273,000 cells with 518 tiles, is past what one layout run takes, so its units are laid out one at a time at the large build's widths: the intake with its skid buffers and key FIFO, the hash, the scoreboard's issue queue and window, its tag unit and its match and issue stages, the bank controller, one bank with its eight tiles placed as macros, the update engine with its A–B loop of two slots and four rows, the epoch manager, the drain, the reporter with its 64-entry filter and its six report FIFO tiles placed as macros, and the registers. The scoreboard and the bank controller are synthesized with the units they contain (its three stages, and the 64 banks) as black boxes, whose pins become ports of the layout (`syn/boxes.mk`), and the boxes are put back into the routed netlist for the equivalence check. The connecting logic of `tcms_core` (the idle term) and of `tcms_top` (the key slices) is laid out in the same way, with every unit that they contain as a box, so those two layouts hold little more than the wires from box pins to ports. Every port but the clock has a minimum and a maximum delay, the asynchronous epoch tick included, whose false path into its synchronizer leaves its delays unused. Every routed netlist is proved equal to its RTL. Slack is the worst value in ps, and no unit has a negative total. Every row is from one run of plain `make pnr` on version 1.2 from a clean checkout.
 
 | Unit | Cells (clock gates) | Area um² | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Power WC / BC mW | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -128,10 +126,12 @@ Layout by `make pnr` (synthesis, then placement and routing under the stock Open
 | `tcms_drain` | 7,924 (8) | 990 | all 9,279 | 0 | 1,230 | 24 | 1,332 | 32 | 0.84 / 1.38 | proved |
 | `tcms_reporter` (6 tiles) | 62,280 (68) | 10,371 | all 63,019 | 0 | 1,048 | 61 | 1,194 | 22 | 18.7 / 21.6 | proved |
 | `tcms_regs` | 4,909 (0) | 723 | all 5,077 | 0 | 1,028 | 14 | 1,238 | 40 | 0.65 / 1.06 | proved |
+| `tcms_core` (without its units) | 12 (0) | 1 | all 1,374 | 0 | 1,353 | 100 | 1,430 | 100 | below 0.001 | proved |
+| `tcms_top` (without its units) | 9 (0) | 1 | all 480 | 0 | 1,367 | 100 | 1,440 | 100 | below 0.001 | proved |
 
 The tile write mask of each RAM wrapper, which the netlist as written drives from one gate per half to 128 tile pins (-2,912 ps when timed unbuffered after `make synth` of version 1.0), is buffered in the bank layout and meets setup with 1,596 ps at WC and 1,726 ps at BC. The report FIFO writes whole words, so the reporter's tile masks are tied and have no timed path. Power uses the flow's default switching activity.
 
-The bank controller and the scoreboard without their boxes have about 20,000 and 4,000 ports, so their dies are sized by their pins, which the bank controller places on M4 to M7. With pins on M4 and M5 alone it needed a die of 360 um, and there it missed hold by 66 ps at WC and 139 ps at BC, because of the clock skew over that die. Version 1.1 met every limit on a die of 210 um. On version 1.2 the same die gave a clock tree of 11 levels and 530 ps, against 9 levels and 430 ps before, and the hold repair of the feedthroughs to the cut-out banks ran out of buffers, leaving -19 ps at WC and -94 ps at BC. A die of 180 um gave a tree of 430 ps and the row above.
+The bank controller and the scoreboard without their boxes have about 20,000 and 4,000 ports, and the core and the top about 2,900 and 1,300, so their dies are sized by their pins, which the bank controller places on M4 to M7. With pins on M4 and M5 alone it needed a die of 360 um, and there it missed hold by 66 ps at WC and 139 ps at BC, because of the clock skew over that die. Version 1.1 met every limit on a die of 210 um. On version 1.2 the same die gave a clock tree of 11 levels and 530 ps, against 9 levels and 430 ps before, and the hold repair of the feedthroughs to the cut-out banks ran out of buffers, leaving -19 ps at WC and -94 ps at BC. A die of 180 um gave a tree of 430 ps and the row above.
 
 ## Verification
 
@@ -221,7 +221,7 @@ The stage has one transaction-level reference model (`dv/salu/model`), written f
 
 The LPM lookup is the second companion block. It finds the longest stored prefix that matches a key and returns that route's 16-bit next hop, at one lookup per clock and a fixed latency of 8 cycles. Routes are inserted, replaced, deleted and found by commands written through APB4, and the block carries them out in its own pipeline slots while lookups keep flowing, so every lookup sees the whole route set either before or after a command. Its top is `tcms_lpm_top`, its ports and registers are specified in `doc/lpm/interface.rst`, its design is described in `doc/lpm/design.rst`, and its review findings are in `doc/lpm/design_review.rst`. It is usable alone and shares only the generic wrappers (RAM, clock gate, pipeline register) with the other blocks.
 
-The block is complete in RTL and tested at the top level, but it is not yet signed off: its coverage, formal proofs, layout and gate-level run have not been done (see the known issues).
+The block is complete in RTL, tested at the top level, laid out unit by unit and run as a netlist, but it is not yet signed off: its coverage and formal proofs have not been done (see the known issues).
 
 ```
  lkp_* ─► input reg ─► hash (I) ─► direct levels 0-3 ─┐
@@ -268,6 +268,23 @@ Synthesis of the large build by `make synth-lpm` (2.5 ns clock, ASAP7 slow corne
 | Area | 174,677 um², 163,186 of them in the tiles |
 | Setup timing at 2.5 ns | met. Worst slack 273 ps, on the clear-row decode of the level-1 bitmaps, a net of 52 loads that synthesis leaves to layout to buffer. The synthesis estimate with wires, clock tree and port buffers gives a period of 1,036 ps, set by the path from the range registers through a segment's owner select and stem compare. Stage P (deepest level, mask and route CRC), estimated near 2.4 ns in the plan, is shorter than that period by the same estimate, so it was not split |
 
+`make pnr` lays out the lookup's large build unit by unit after the stateful stage, because the whole block of about 87,000 cells with 593 tiles is past what one layout run takes. It uses the same configuration and constraints as the other blocks and the lookup's own file list. The direct levels, one segment (segment 0; the sixteen differ only in the index that selects their range) and the route table hold their tiles as macros, placed by the tile rule of the bank at 30% utilization. The top is laid out with its seven kinds of unit as black boxes, as the sketch's top is, so its layout holds the stage records of the pipeline and the merge of the segments' probes, and the sixteen segments are put back under the module names that synthesis gave them for the equivalence check. Every row is from the same run of plain `make pnr` as the sketch's, and every routed netlist is proved equal to its RTL. The clear-row decode net that synthesis left unbuffered lies in the direct levels, which meet setup with 1,543 ps.
+
+| Unit | Cells (clock gates) | Area um² | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Power WC / BC mW | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `tcms_lpm_hash` | 2,153 (1) | 255 | all 2,320 | 0 | 1,519 | 36 | 1,711 | 34 | 0.38 / 0.63 | proved |
+| `tcms_lpm_direct` (17 tiles) | 5,191 (6) | 5,467 | all 6,297 | 0 | 1,543 | 53 | 1,674 | 16 | 40.0 / 40.7 | proved |
+| `tcms_lpm_segment` (24 tiles) | 5,515 (5) | 7,391 | all 7,478 | 0 | 1,017 | 71 | 1,411 | 16 | 55.3 / 55.6 | proved |
+| `tcms_lpm_match` | 2,233 (1) | 254 | all 2,458 | 0 | 1,226 | 37 | 1,561 | 35 | 0.28 / 0.47 | proved |
+| `tcms_lpm_route` (192 tiles) | 26,480 (2) | 56,684 | all 37,767 | 0 | 403 | 75 | 1,041 | 37 | 443 / 446 | proved |
+| `tcms_lpm_engine` | 6,548 (4) | 818 | all 6,920 | 0 | 1,129 | 24 | 1,277 | 28 | 0.32 / 0.51 | proved |
+| `tcms_lpm_regs` | 4,510 (11) | 578 | all 5,122 | 0 | 966 | 26 | 1,200 | 42 | 0.12 / 0.19 | proved |
+| `tcms_lpm_top` (without its units) | 3,147 (5) | 341 | all 4,177 | 0 | 1,215 | 24 | 1,334 | 31 | 0.28 / 0.45 | proved |
+
+The route table's worst setup path at WC is its tile write mask, which meets with 403 ps (1,062 ps at BC), driven to 192 tiles on a die of 434 um. The direct levels' and the segment's masks meet with 1,720 and 1,243 ps at WC. Power uses the flow's default switching activity, of which the tiles take most.
+
+`make gatesim` synthesizes the lookup's small build and runs seven of its top-level tests on the netlist from unknown state at zero delay: `lpm_smoke_small`, `lpm_registers_small`, `lpm_commands_small`, `lpm_random_full_small_2` (random commands under full-rate lookups), `lpm_random_test_en_small` (random traffic with `test_en_i` high), `lpm_reset_clear_small` and `lpm_reset_traffic_small`. Its reset check, on the netlist and on the RTL from unknown values, checks that every control output is known and every register reads its reset value after reset, that `lkp_ready_o` rises after the clear of 128 cycles, and that no tile is read or written and no clock gate is enabled at any of 266 edges with `rst_ni` low, among them a reset of 256 cycles that meets lookups and register writes. All seven tests and both reset checks pass.
+
 ## Continuous integration
 
 `.ci/run` installs the packages on a clean clone and runs `make ci`. Its job slots follow the cores that `nproc` reports, so `taskset` limits them as well. The tests, coverage and mutants share the slots, and the proofs hold up to three of them (one on a machine of two or three cores, which then runs the 13 proof tasks one after another). Lint and the synthesis lint run beside them. Work that another check already does is not repeated:
@@ -309,7 +326,7 @@ On two cores in the run with the LPM lookup the tests ended at 1,983 s, the proo
 These are the open points as of this version, each with its reason.
 
 - The formal harnesses of the sketch and of the stage tie the test enable to 0, so the proofs say nothing about the test enable.
-- The layouts of `make pnr` cover every unit one at a time, and no chip-level layout of the large build exists. The connecting logic of `tcms_core` and `tcms_top` is in no layout. The scoreboard and the bank controller are laid out with their stages and banks cut out, so the wires to those boxes are not seen, and their box pins are timed with the same 500 ps port delays as every other unit port. The router's own DRC is the only design-rule check; no KLayout DRC or LVS was run. Power figures use default switching activity, so the saving of the clock gates is not measured.
+- The layouts of `make pnr` cover the sketch's and the LPM lookup's units one at a time, and no chip-level layout of either large build exists. The scoreboard, the bank controller, the sketch's core and top and the lookup's top are laid out with the units they contain cut out, so the wires between units are not seen, and every box pin is timed with the same 500 ps port delays as every other unit port. Of the lookup's sixteen segments only segment 0 is laid out; the others differ from it only in the constant index that selects their range. The router's own DRC is the only design-rule check; no KLayout DRC or LVS was run. Power figures use default switching activity, so the saving of the clock gates is not measured.
 - The bank controller's layout of version 1.2 meets hold with 37 ps at WC and 17 ps at BC. Its clock tree grew by two levels for one added flip-flop on the 210 um die, and the hold repair still reaches its buffer limit at the clock-tree step on 180 um, so the next change to that unit can miss hold again.
 - The rule that nothing is enabled while `rst_ni` is low is checked by the testbench's enable probes (`top_reset_hold`) and by the gate-level reset check. No assertion can check it, because every assertion is disabled in reset, and no proof covers it. `top_reset_hold` checks the length of the clear after the release only against the testbench's limit of 2,000 cycles, and not the cycle in which the clear starts.
 - The bank's tile placement needed four layout runs. The rule it now follows (tile pin edges clear of the M4 grid lines and each tile pair on the M5 strap pitch) was worked out from those runs, not from the rule deck, and may need revisiting if the tile or the floorplan changes. The reporter's six tiles are placed by the same rule.
@@ -332,8 +349,9 @@ These are the open points as of this version, each with its reason.
 - The stage's tile rule was extended from router results (violations with an M4 grid line 3, 9 or 21 nm inside a pin edge, none at 15, 27 or 33 nm), not from the rule deck. Its die of 370 um is set by the tile array, and its power figures use default switching activity.
 - One power point of the stage is known and left as it is: the R, M and X records load the whole op for an error, of which only the kind is used. It changes no result and not the idle figure.
 - The formal build's issue queue has four entries, which limits its intake to about 0.78 updates per cycle. That build exists for proofs and core tests only.
-- The LPM lookup is not signed off. Its coverage, formal proofs, layout, equivalence and gate-level run have not been done, so `make coverage`, `make formal`, `make pnr` and `make gatesim` leave it out. Its formal build is checked by lint, the synthesis lint, the hash and model checks, the engine's unit tests and two random top-level tests only, and its assertions have not been proved.
-- The LPM synthesis figures are from one run of `make synth-lpm` before layout. The worst slack is on a clear-row decode net of 52 loads that synthesis leaves unbuffered, and the period of 1,036 ps is the synthesis estimate, not a timing of a layout.
+- The LPM lookup is not signed off. Its coverage and formal proofs have not been done, so `make coverage` and `make formal` leave it out. Its formal build is checked by lint, the synthesis lint, the hash and model checks, the engine's unit tests and two random top-level tests only, and its assertions have not been proved.
+- The LPM lookup's gate-level run uses the small build at zero delay, so it checks no timing. The netlist has no wrappers to probe, so its tests check neither the RAM read count against the read rule nor the enables in reset, and its reset check watches the tiles and the clock-gate cells but not the enables of ungated registers. The large build's netlist is not simulated.
+- The LPM synthesis figures are from one run of `make synth-lpm` before layout, and the period of 1,036 ps is the synthesis estimate of the whole block. The layouts time each unit alone at 2.5 ns with its ports at the 500 ps delays, so the shortest period of the whole block is not measured.
 - The 32-bit wrap of the LPM counters is not tested in `make test`. It was checked only in a scratch testbench of the register unit, by forcing the counters near the limit.
 - The LPM reference model predicts full refusals with the same placement rule as the specification. Its self-check compares that prediction with an independent bucket count only on the formal build's small geometry. On the large and small builds the prediction is checked against the design's results.
 - Review finding L1 is tested on the large and small builds. On the formal build, whose two segments are too few for the case of the finding, only the refusal part runs in the random tests.
