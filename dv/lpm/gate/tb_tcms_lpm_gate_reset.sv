@@ -101,19 +101,22 @@ module tb_tcms_lpm_gate_reset;
   int unsigned unknown_cycles[string];
   int unsigned watched_cycles = 0;
 
-  // Tiles and clock gates seen by the bound probes, and their enables at
-  // clock edges while rst_n is low
-  int unsigned tiles = 0;
-  int unsigned clock_gates = 0;
+  // Probes on every tile and clock gate, which count their enables at clock
+  // edges while rst_n is low
   int unsigned reset_edges = 0;
-  int unsigned reset_enables[string];
 
-  bind fakeregfile_128x64 tb_tcms_lpm_gate_reset_tile_probe u_reset_probe (
+  bind fakeregfile_128x64 tcms_gate_reset_tile_probe u_reset_probe (
+      .clk_i     (tb_tcms_lpm_gate_reset.clk),
+      .rst_ni    (tb_tcms_lpm_gate_reset.rst_n),
       .read_en_i (ren_in),
       .write_en_i(wen_in)
   );
 
-  bind ICGx1_ASAP7_75t_R tb_tcms_lpm_gate_reset_gate_probe u_reset_probe (.enable_i(ENA));
+  bind ICGx1_ASAP7_75t_R tcms_gate_reset_gate_probe u_reset_probe (
+      .clk_i   (tb_tcms_lpm_gate_reset.clk),
+      .rst_ni  (tb_tcms_lpm_gate_reset.rst_n),
+      .enable_i(ENA)
+  );
 
   // Report the first failures in full and count the rest
   function automatic void fail(string text);
@@ -125,13 +128,6 @@ module tb_tcms_lpm_gate_reset;
   always @(posedge clk) begin
     if ($sampled(rst_n) === 1'b0) reset_edges++;
   end
-
-  // Record one enable that a probe saw at an edge in reset
-  function automatic void enabled_in_reset(string path, string pin, logic value);
-    if (value === 1'b1) reset_enables[{pin, " high"}]++;
-    else reset_enables[{pin, " unknown"}]++;
-    fail($sformatf("%s of %s is %b at an edge with rst_ni low", pin, path, value));
-  endfunction
 
   // Every control output of the top, by name
   function automatic string unknown_controls();
@@ -387,14 +383,16 @@ module tb_tcms_lpm_gate_reset;
 
     // Check that the probes were bound and saw no enable in reset
     $display("reset check: %0d clock edges in reset, probes on %0d tiles and %0d clock gates",
-             reset_edges, tiles, clock_gates);
-    if (tiles == 0) fail("no register-file tile probe was bound");
-    if (clock_gates == 0) fail("no clock-gate probe was bound");
+             reset_edges, tcms_gate_reset_pkg::tiles, tcms_gate_reset_pkg::clock_gates);
+    errors += tcms_gate_reset_pkg::failures;
+    if (tcms_gate_reset_pkg::tiles == 0) fail("no register-file tile probe was bound");
+    if (tcms_gate_reset_pkg::clock_gates == 0) fail("no clock-gate probe was bound");
     if (reset_edges < ResetCycles + LongResetCycles) begin
       fail($sformatf("only %0d clock edges in reset", reset_edges));
     end
-    foreach (reset_enables[names]) begin
-      $display("reset check: %s at an edge in reset: %0d times", names, reset_enables[names]);
+    foreach (tcms_gate_reset_pkg::reset_enables[names]) begin
+      $display("reset check: %s at an edge in reset: %0d times", names,
+               tcms_gate_reset_pkg::reset_enables[names]);
     end
 
     foreach (unknown_cycles[names]) begin
@@ -407,52 +405,6 @@ module tb_tcms_lpm_gate_reset;
     end
     $display("TEST FAILED: %0d errors", errors);
     $fatal(1, "reset check failed");
-  end
-
-endmodule
-
-// Reset probe of one register-file tile
-
-module tb_tcms_lpm_gate_reset_tile_probe (
-    input logic read_en_i,
-    input logic write_en_i
-);
-
-  initial tb_tcms_lpm_gate_reset.tiles++;
-
-  // Check both enables at every edge in reset
-  always @(posedge tb_tcms_lpm_gate_reset.clk) begin
-    logic write_en;
-    logic read_en;
-    write_en = $sampled(write_en_i);
-    read_en  = $sampled(read_en_i);
-    if ($sampled(tb_tcms_lpm_gate_reset.rst_n) === 1'b0) begin
-      if (write_en !== 1'b0) begin
-        tb_tcms_lpm_gate_reset.enabled_in_reset($sformatf("%m"), "tile wen_in", write_en);
-      end
-      if (read_en !== 1'b0) begin
-        tb_tcms_lpm_gate_reset.enabled_in_reset($sformatf("%m"), "tile ren_in", read_en);
-      end
-    end
-  end
-
-endmodule
-
-// Reset probe of one clock-gate cell
-
-module tb_tcms_lpm_gate_reset_gate_probe (
-    input logic enable_i
-);
-
-  initial tb_tcms_lpm_gate_reset.clock_gates++;
-
-  // Check the enable at every edge in reset
-  always @(posedge tb_tcms_lpm_gate_reset.clk) begin
-    logic enable;
-    enable = $sampled(enable_i);
-    if ($sampled(tb_tcms_lpm_gate_reset.rst_n) === 1'b0 && enable !== 1'b0) begin
-      tb_tcms_lpm_gate_reset.enabled_in_reset($sformatf("%m"), "clock gate ENA", enable);
-    end
   end
 
 endmodule
