@@ -62,8 +62,8 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/unit_report.tcl
 # of its feedthroughs ran out of buffers. At 180 um the tree takes 435 ps.
 # The scoreboard without its stages has about 4,000 ports, and a side of
 # 100 um gives 8,300.
-# The sketch's core and top without their units are mostly feed buffers with
-# about 2,900 and 1,300 ports, which need sides of 36 and 16 um.
+# The sketch's core and top without their units hold a few gates and the
+# wires between about 2,900 and 1,300 ports, which need sides of 36 and 16 um.
 # The stateful stage holds 128 tiles of 281 um2 and about 4,000 um2 of logic.
 # At 30% its die is about 370 um square, which holds the tile array of eight
 # column pairs nine tiles high (339 by 334 um) with the logic in the channels.
