@@ -109,7 +109,7 @@ Synthesis of the large build by `make synth-sketch`, which `make synth` runs (2.
 | Area | 183,813 um² | 179,801 um² | 179,960 um² | 180,135 um² |
 | Setup timing at 2.5 ns | met | met, worst slack 1,011 ps (APB read data) with the synthesis estimate of wires, clock tree and port buffers, and a period of 1,090 ps by that estimate, set by the path from stage A to stage B of the update engine | met, worst slack 1,003 ps (APB read data), and a period of 1,103 ps by the same estimate, set by the same path | met, worst slack 1,090 ps (APB read data), and a period of 1,042 ps by the same estimate, set by the same path |
 
-Layout by `make pnr` (synthesis, then placement and routing under the stock OpenROAD flow scripts for the ASAP7 platform, at 2.5 ns with the WC and BC corners, from one configuration `syn/config.mk` and one constraints file `syn/constraints.sdc`). The large build, about 273,000 cells with 518 tiles, is past what one layout run takes, so its units are laid out one at a time at the large build's widths: the intake with its skid buffers and key FIFO, the hash, the scoreboard's issue queue and window, its tag unit and its match and issue stages, the bank controller, one bank with its eight tiles placed as macros, the update engine with its A–B loop of two slots and four rows, the epoch manager, the drain, the reporter with its 64-entry filter and its six report FIFO tiles placed as macros, and the registers. The scoreboard and the bank controller are synthesized with the units they contain (its three stages, and the 64 banks) as black boxes, whose pins become ports of the layout (`syn/boxes.mk`), and the boxes are put back into the routed netlist for the equivalence check. The connecting logic of `tcms_core` (the idle term) and of `tcms_top` (the key slices) is laid out in the same way, with every unit that they contain as a box, so those two layouts hold little more than the wires from box pins to ports. Every port but the clock has a minimum and a maximum delay, the asynchronous epoch tick included, whose false path into its synchronizer leaves its delays unused. Every routed netlist is proved equal to its RTL. Slack is the worst value in ps, and no unit has a negative total. Every row is from one run of plain `make synth` and then plain `make pnr` on version 1.2 from a clean checkout, which passed in 127 s and 61 minutes on 8 cores that a run of `.ci/run` shared for its first half.
+Layout by `make pnr` (synthesis, then placement and routing under the stock OpenROAD flow scripts for the ASAP7 platform, at 2.5 ns with the WC and BC corners, from one configuration `syn/config.mk` and one constraints file `syn/constraints.sdc`). The large build, about 273,000 cells with 518 tiles, is past what one layout run takes, so its units are laid out one at a time at the large build's widths: the intake with its skid buffers and key FIFO, the hash, the scoreboard's issue queue and window, its tag unit and its match and issue stages, the bank controller, one bank with its eight tiles placed as macros, the update engine with its A–B loop of two slots and four rows, the epoch manager, the drain, the reporter with its 64-entry filter and its six report FIFO tiles placed as macros, and the registers. The scoreboard and the bank controller are synthesized with the units they contain (its three stages, and the 64 banks) as black boxes, whose pins become ports of the layout (`syn/boxes.mk`), and the boxes are put back into the routed netlist for the equivalence check. The connecting logic of `tcms_core` (the idle term) and of `tcms_top` (the key slices) is laid out in the same way, with every unit that they contain as a box, so those two layouts hold little more than the wires from box pins to ports. Every port but the clock has a minimum and a maximum delay, the asynchronous epoch tick included, whose false path into its synchronizer leaves its delays unused. Every routed netlist is proved equal to its RTL. Slack is the worst value in ps, and no unit has a negative total. Every row is from one run of plain `make synth` and then plain `make pnr` on version 1.2 from a clean checkout, which passed in 127 s and 61 minutes on 8 cores that a run of `.ci/run` and two gate-level runs shared for its first half.
 
 | Unit | Cells (clock gates) | Area um² | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Power WC / BC mW | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
